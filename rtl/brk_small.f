@@ -1,0 +1,18 @@
++incdir+rtl
+-GNUM_TX=1
+-GSAMPLES_PER_RAMP=256
+-GNUM_SLOTS=2
+rtl/brk_ram_1p.v
+rtl/brk_ram_1r1w.v
+rtl/brk_fifo.v
+rtl/brk_divider.v
+rtl/brk_regs.v
+rtl/brk_ingest.v
+rtl/brk_rfft.v
+rtl/brk_clutter.v
+rtl/brk_track.v
+rtl/brk_bf.v
+rtl/brk_stft.v
+rtl/brk_feat.v
+rtl/brk_event.v
+rtl/brk_rsp.v
