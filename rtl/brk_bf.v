@@ -32,6 +32,9 @@ module brk_bf #(
     output wire [31:0]                                 hop_hop,
     output wire [3:0]                                  hop_clip,
     output wire [58*NUM_SLOTS-1:0]                     slot_info,
+    output wire                                        obs_ring_valid,
+    output wire [$clog2(NUM_SLOTS)+6:0]                obs_ring_addr,
+    output wire [48:0]                                 obs_ring_data,
     output wire                                        busy
 );
 
@@ -46,6 +49,9 @@ module brk_bf #(
   assign hop_hop      = 32'd0;
   assign hop_clip     = 4'd0;
   assign slot_info    = {(58 * NUM_SLOTS) {1'b0}};
+  assign obs_ring_valid = 1'b0;
+  assign obs_ring_addr  = {($clog2(NUM_SLOTS) + 7) {1'b0}};
+  assign obs_ring_data  = 49'd0;
   assign busy         = 1'b0;
 
 endmodule

@@ -31,6 +31,13 @@ module brk_clutter #(
     output wire                                        hp_done_valid,
     output wire [31:0]                                 hp_done_hop,
     output wire                                        hp_done_last_gap,
+    output wire                                        obs_cv_valid,
+    output wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] obs_cv_addr,
+    output wire [47:0]                                 obs_cv_data,
+    output wire                                        obs_hp_valid,
+    output wire                                        obs_hp_bank,
+    output wire [$clog2(SAMPLES_PER_RAMP)-2:0]         obs_hp_addr,
+    output wire [55:0]                                 obs_hp_data,
     output wire                                        busy
 );
 
@@ -41,6 +48,13 @@ module brk_clutter #(
   assign hp_done_valid    = 1'b0;
   assign hp_done_hop      = 32'd0;
   assign hp_done_last_gap = 1'b0;
+  assign obs_cv_valid     = 1'b0;
+  assign obs_cv_addr      = {$clog2(2 * NUM_TX * SAMPLES_PER_RAMP) {1'b0}};
+  assign obs_cv_data      = 48'd0;
+  assign obs_hp_valid     = 1'b0;
+  assign obs_hp_bank      = 1'b0;
+  assign obs_hp_addr      = {($clog2(SAMPLES_PER_RAMP) - 1) {1'b0}};
+  assign obs_hp_data      = 56'd0;
   assign busy             = 1'b0;
 
 endmodule

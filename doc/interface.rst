@@ -1,0 +1,1076 @@
+Bracken-RSP interface specification
+===================================
+
+Bracken-RSP turns the four ADC lanes of a 60 GHz FMCW front end into
+per-occupant micro-Doppler spectrogram columns and fall decisions. Every chirp
+is windowed, range-transformed and clutter-filtered. Every slow-time sample,
+each track slot receives one beamformed complex sample in its 128-deep ring.
+Every hop of 16 slow-time samples, each slot gets a 128-point spectrogram
+column, a feature set and a decision, and the records of the hop leave a fixed
+number of cycles after its last ADC sample.
+
+This document specifies everything that can be seen at the ports: the
+parameters, the ports, the registers, the chirp timeline, every number format
+and rounding point, the output streams and the timing. It is written so that a
+bit-exact model and a testbench can be built from it without reading the RTL.
+
+
+Builds
+------
+
+The top module ``brk_rsp`` has three parameters. Exactly two sets are legal.
+Any other set stops elaboration in simulation, lint and synthesis with an
+error that names the module ``brk_rsp_build_must_be_2tx_512_8slots_or_1tx_256_2slots``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Large build
+     - Small build
+   * - ``NUM_TX``, ``SAMPLES_PER_RAMP`` (N), ``NUM_SLOTS`` (S)
+     - 2, 512, 8
+     - 1, 256, 2
+   * - Virtual channels C = 4 x NUM_TX
+     - 8
+     - 4
+   * - Range bins B = N / 2, 3.75 cm each
+     - 256 (9.6 m)
+     - 128 (4.8 m)
+   * - Ramps per slow-time sample
+     - 2 (TX0 then TX1, 100 us apart)
+     - 1 (200 us)
+   * - Ramps per hop R = 16 x NUM_TX
+     - 32
+     - 16
+   * - Angle bins (C-point angle FFT)
+     - 8, signed -4 to 3
+     - 4, signed -2 to 1
+
+Slow time is 5 kHz per channel in both builds. A spectrogram column has 128
+Doppler bins of 0.1 m/s, spanning -6.4 to +6.3 m/s, and covers 25.6 ms. A hop
+is 16 slow-time samples (3.2 ms).
+
+
+Ports
+-----
+
+There is one clock and one synchronous active-low reset. Every port is
+synchronous to the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 600 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``adc_valid``
+     - in
+     - 1
+     - A sample set is on ``adc_data`` in this cycle
+   * - ``adc_data``
+     - in
+     - 48
+     - Four 12-bit two's complement lanes, lane i in bits 12i+11 to 12i
+   * - ``adc_ramp_start``
+     - in
+     - 1
+     - Ramp-start strobe, high for one cycle before the ramp's first sample
+   * - ``adc_tx_index``
+     - in
+     - 1
+     - TX of the ramp, sampled with ``adc_ramp_start``
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB4 byte address; bits 1:0 are ignored
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Byte strobes; a byte whose strobe is low is not written
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - High in every access phase outside reset (no wait states)
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - High in the access phase of an access to an unmapped address
+   * - ``m_axis_evt_tvalid``, ``m_axis_evt_tready``, ``m_axis_evt_tlast``
+     - out, in, out
+     - 1 each
+     - Event record stream
+   * - ``m_axis_evt_tdata``
+     - out
+     - 64
+     - Record beat
+   * - ``m_axis_spec_tvalid``, ``m_axis_spec_tready``, ``m_axis_spec_tlast``
+     - out, in, out
+     - 1 each
+     - Spectrogram column stream
+   * - ``m_axis_spec_tdata``
+     - out
+     - 32
+     - Column beat
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+The ADC lanes have no ready. The output streams follow AXI4-Stream: a beat
+transfers in a cycle with ``tvalid`` and ``tready`` both high, and ``tvalid``,
+``tdata`` and ``tlast`` hold while ``tvalid`` is high and ``tready`` is low.
+
+
+Reset
+-----
+
+The block has one clock domain, so ``rst_n`` is its only reset. In every cycle
+in which ``rst_n`` is low, ``s_apb_pready``, ``m_axis_evt_tvalid``,
+``m_axis_spec_tvalid`` and ``irq`` are low, the ADC lanes are ignored and no
+APB access completes. Every register returns to its reset value, every
+counter, status bit and FIFO is cleared, and the run is stopped. RAM contents
+are not reset and are never read before they are written.
+
+An APB access whose setup phase is in the first cycle after ``rst_n`` rises
+completes normally in the next cycle. The ADC lanes are ignored until the run
+is enabled.
+
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reserved bits read as zero and
+ignore writes. Every access completes without wait states. An access to an
+address not listed below completes with ``s_apb_pslverr`` high, returns zero
+on a read and changes nothing. A write to a read-only register completes
+without error and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Shadowed
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - no
+     - 0x42524B52
+     - Block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - no
+     - per build
+     - [7:0] NUM_TX, [15:8] NUM_SLOTS, [31:16] SAMPLES_PER_RAMP
+   * - 0x008
+     - ``VERSION``
+     - RO
+     - no
+     - 0x00010000
+     - Register map version
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - no
+     - 0
+     - [0] ENABLE
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - no
+     - 0
+     - [0] RUNNING, [1] BUSY, [2] ANCHORED, [3] START_PENDING
+   * - 0x018
+     - ``HOP``
+     - RO
+     - no
+     - 0
+     - Hop number of the ramp slot the timeline is in
+   * - 0x01C
+     - ``LAST_HOP``
+     - RO
+     - no
+     - 0
+     - Hop number of the most recently released records
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - no
+     - 0
+     - [0] HOP_DONE, [1] ALARM, [2] CANDIDATE, [3] ERROR
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - no
+     - 0
+     - [3:0] enables for the bits of ``IRQ_STATUS``
+   * - 0x028
+     - ``ERR_STATUS``
+     - W1C
+     - no
+     - 0
+     - [11:0] sticky error bits, listed under Status and errors
+   * - 0x02C
+     - ``ALARM_SLOTS``
+     - RO
+     - no
+     - 0
+     - [S-1:0] slot i is in the alarm state
+   * - 0x040 + 4e
+     - ``ERR_COUNT[e]``, e = 0 to 11
+     - RO
+     - no
+     - 0
+     - [15:0] saturating count of error class e
+   * - 0x100
+     - ``RAMP_SPACING``
+     - RW
+     - yes
+     - 60000 (large), 120000 (small)
+     - [19:0] ramp spacing in cycles
+   * - 0x104
+     - ``RAMP_TOL``
+     - RW
+     - yes
+     - 64
+     - [15:0] strobe tolerance in cycles
+   * - 0x108
+     - ``REANCHOR``
+     - RW
+     - yes
+     - 3
+     - [3:0] agreeing strobes needed to re-anchor, 2 to 15
+   * - 0x10C
+     - ``CLUTTER``
+     - RW
+     - yes
+     - 6
+     - [3:0] background shift s, 4 to 10 (alpha = 2^-s)
+   * - 0x110
+     - ``TRACK``
+     - RW
+     - yes
+     - 0x48380
+     - [0] TRACK_EN, [7:4] MAX_DET (1 to 8), [11:8] BIRTH (1 to 15),
+       [15:12] DEATH (1 to 15), [19:16] DEFAULT_SPAN (1 to 8)
+   * - 0x114
+     - ``CFAR``
+     - RW
+     - yes
+     - 0x6082
+     - [3:0] GUARD (0 to 7), [7:4] TRAIN (1 to 15), [15:8] SCALE (unsigned,
+       4 fractional bits)
+   * - 0x118
+     - ``GATE``
+     - RW
+     - yes
+     - 0x108
+     - [7:0] range gate in bins, [11:8] angle gate in bins
+   * - 0x11C
+     - ``BAND``
+     - RW
+     - yes
+     - 0xF0C008F8
+     - [7:0] band 0 low, [15:8] band 0 high, [23:16] band 1 low, [31:24]
+       band 1 high; signed velocity bins
+   * - 0x120
+     - ``FLOOR``
+     - RW
+     - yes
+     - 0x5000
+     - [15:0] energy floor, an energy code
+   * - 0x124
+     - ``MOTION``
+     - RW
+     - yes
+     - 0x60006400
+     - [15:0] MOTION_ON, [31:16] MOTION_OFF; energy codes
+   * - 0x128
+     - ``STILL``
+     - RW
+     - yes
+     - 0x60005C00
+     - [15:0] STILL_ENTER, [31:16] STILL_EXIT; energy codes
+   * - 0x12C
+     - ``FALL``
+     - RW
+     - yes
+     - 0x02710014
+     - [6:0] FALL_SWING in bins, [27:16] CAND_TIMEOUT in hops
+   * - 0x130
+     - ``STILL_HOPS``
+     - RW
+     - yes
+     - 3125
+     - [11:0] hops of stillness before an alarm
+   * - 0x134
+     - ``GAP_LIMIT``
+     - RW
+     - yes
+     - 16
+     - [7:0] most gap samples a valid column may hold
+   * - 0x200 + 4s
+     - ``SLOT_CFG[s]``
+     - RW
+     - yes
+     - 0x40000
+     - [0] MANUAL, [15:8] RANGE_START, [19:16] SPAN (1 to 8),
+       [27:24] ANGLE (signed)
+   * - 0x300 + 4s
+     - ``SLOT_STATE[s]``
+     - RO
+     - no
+     - 0
+     - [0] LIVE, [1] MANUAL, [2] HELD, [6:4] event state, [15:8] generation,
+       [23:16] range start, [27:24] angle, [31:28] span
+
+``SLOT_CFG`` and ``SLOT_STATE`` exist for s below S; the addresses of the
+other slots are unmapped.
+
+Field limits
+~~~~~~~~~~~~
+
+A value written outside a field's stated range is stored as the nearest legal
+value, and a read returns the stored value. This applies to REANCHOR, CLUTTER,
+MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, TRAIN, SPAN and ANGLE (ANGLE is clamped
+to -C/2 to C/2-1). RAMP_TOL must be below RAMP_SPACING / 2 minus N times the
+sample interval, and RAMP_SPACING must be at least the minimum spacing given
+under Timing. Outside these limits the block keeps running and keeps its
+outputs well formed, but data may be lost and the LATE bit may be set.
+
+Shadow and active sets
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every register marked shadowed has a shadow copy, which APB writes and reads,
+and an active copy, which the block uses. The active set is loaded from the
+shadow set in two cases:
+
+* when the run starts (the cycle ``STATUS.RUNNING`` rises), and
+* when the timeline opens the window of the first ramp slot of a hop (hop 1
+  onward).
+
+An APB write whose access phase completes in a load cycle is not part of that
+load. It joins the next one.
+
+Each hop uses exactly one set, the set loaded for it: the run-start load for
+hop 0 and the load at the opening of its first slot for every later hop. All
+per-chirp parameters of a ramp (the clutter shift) and all per-hop parameters
+of a hop (tracker, features, events, manual slots and the gap limit) come from
+that set, whenever the work is done. A threshold rewritten in the middle of
+hop h therefore takes effect from hop h+1 in every unit, at any ramp spacing.
+The ramp spacing and tolerance are used as described under Chirp timeline.
+
+Manual slot settings of hop h take effect at the track-table swap of hop h+1,
+and those loaded at the run start take effect for hop 0.
+
+Write and status interactions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A W1C bit that is set by the hardware in the same cycle in which software
+writes 1 to clear it stays set. The same holds for ``ERR_COUNT``: the counter
+is cleared by writing 1 to its ``ERR_STATUS`` bit, and an error in the same
+cycle leaves the bit set and the counter at 1. Several errors of one class in
+one cycle count once. Counters saturate at 65535.
+
+
+Run control
+-----------
+
+Writing 1 to ``CTRL.ENABLE`` requests a run. The run starts in the first cycle
+in which the request is present and ``STATUS.BUSY`` is low; until then
+``STATUS.START_PENDING`` is high. When the run starts, the active set loads,
+the hop number returns to 0, the timeline waits for its anchor, every clutter
+background is marked for seeding, every ring fill count, hop maximum,
+centroid, feature history and event state is cleared, and the track table is
+rebuilt from the manual slot settings with every generation number advanced.
+
+Writing 0 to ``CTRL.ENABLE`` stops the run in the next cycle. Acquisition
+stops at once, and a ramp in acquisition is dropped. Chirps already admitted
+to read-out are processed to the end, but no hop-end event follows, so no
+records are released for the unfinished hop. Records of a hop that ended
+before the stop are still released. ``STATUS.BUSY`` stays high until every
+unit is idle. Records and columns already in the output FIFOs stay there.
+
+``STATUS.BUSY`` is high while any chirp, slow-time sample, column or decision
+of the block is in progress, including records waiting for their release
+time, and is low otherwise. It does not depend on the output FIFOs.
+
+
+Chirp timeline
+--------------
+
+The timeline assigns every ramp to a ramp slot. Slot k belongs to hop
+floor(k / R) and slow-time sample floor(k / NUM_TX), and uses TX k mod NUM_TX.
+Within a hop the slow-time sample index runs from 0 to 15. The ring index of
+a slow-time sample is its sample number (16 x hop + sample) modulo 128.
+
+Let SP and TOL be the ramp spacing and tolerance of the active set. The
+expected time of slot 0 is the cycle of the anchoring strobe. For k of 1 or
+more, the expected time E(k) is the cycle of slot k-1's accepted strobe plus
+SP if slot k-1 accepted one, and E(k-1) + SP otherwise. The window of slot k
+runs from cycle E(k) - TOL to cycle E(k) + TOL inclusive. E(k) and the window
+edges are fixed when the window opens, from the set in force before any load
+in that cycle.
+
+Anchoring
+~~~~~~~~~
+
+After the run starts, the timeline is unanchored. The first strobe with TX
+index 0 anchors it: the strobe is accepted as slot 0 and ``STATUS.ANCHORED``
+rises. Strobes with TX index 1 and sample sets before the anchor are ignored
+and counted nowhere.
+
+Strobes and slots
+~~~~~~~~~~~~~~~~~
+
+Each strobe is handled in its own cycle as follows.
+
+#. Any acquisition in progress ends. Its slot becomes a gap (CUT_SHORT).
+#. If the strobe lies in the window of the oldest unresolved slot k, and slot
+   k has not yet seen a strobe, then with TX index k mod NUM_TX the strobe is
+   accepted and acquisition of slot k begins. With another TX index slot k
+   becomes a gap (WRONG_TX) and no acquisition begins.
+#. Otherwise the strobe is stray (EARLY) and takes part in re-anchoring.
+
+A slot whose window closes (the cycle after E(k) + TOL) without a strobe
+becomes a gap (MISSING) in that cycle.
+
+An acquisition takes the first N sample sets after the strobe cycle. It ends
+as a complete chirp in the cycle of its N-th sample set. It is cut short, and
+its slot becomes a gap (CUT_SHORT), by any strobe and by the closing of the
+window of the next slot, whichever comes first. A front end that stops in the
+middle of a ramp therefore never stalls the timeline.
+
+Acquisition needs one of the two chirp banks. A bank is busy from the start
+of its acquisition until its read-out ends. If no bank is free when a strobe
+is accepted, the slot becomes a gap (OVERRUN). The strobe still re-centres the
+timeline, and the ramp's samples are discarded.
+
+A sample set that arrives while the timeline is anchored and no acquisition
+is in progress is discarded and counted as STRAY. In a cycle with both a
+strobe and a sample set, the sample set is taken first, by the acquisition in
+progress (which it may complete) or as STRAY, and the strobe is handled after
+it. A sample set is therefore never part of the ramp whose strobe shares its
+cycle.
+
+Re-anchoring
+~~~~~~~~~~~~
+
+Stray strobes that follow each other at the ramp spacing form a run. A stray
+strobe at cycle u with TX index x extends the run whose last strobe was at
+cycle u' with TX index x' when |u - (u' + SP)| <= TOL and x = (x' + 1) mod
+NUM_TX. Any other stray strobe starts a new run of length 1, and an accepted
+strobe ends the run. When a run reaches the length given by ``REANCHOR``, the
+timeline re-anchors on its last strobe: if the TX index of the oldest
+unresolved slot k matches, slot k accepts the strobe; otherwise slot k becomes
+a gap (REANCHOR) and slot k+1 accepts it. Expected times then follow from this
+strobe. Slots skipped while the front end was off the timeline were already
+gaps (MISSING), so later chirps keep their slow-time positions.
+
+Gaps
+~~~~
+
+A gap keeps its slot. It writes nothing to the chirp path, the backgrounds,
+the channel vectors or the hop power. A slow-time sample is a gap if any of
+its ramps is a gap; in the large build a sample with exactly one gap ramp also
+counts as PAIR_GAP. For a gap sample every slot's ring receives a zero sample
+with its gap flag set. A hop whose last slow-time sample is a gap receives no
+tracker update.
+
+The hop-end event of hop h is the cycle in which the last slot of hop h is
+resolved: the cycle of its N-th sample set for a complete chirp, or the cycle
+in which it became a gap. Its time is written T_end(h).
+
+
+Signal processing
+-----------------
+
+This section fixes every scaling and rounding of the data path. Arithmetic is
+exact on integers unless a rounding is named. Two rounding functions are
+used, for an integer v and a shift k of 1 or more:
+
+* RNE(v, k), convergent rounding of v / 2^k: q = floor(v / 2^k) and
+  r = v - q 2^k; the result is q + 1 if r > 2^(k-1), or if r = 2^(k-1) and q
+  is odd, and q otherwise.
+* SAT(v, w), saturation of v to the w-bit two's complement range.
+
+Complex values are pairs of integers, and products of complex values are
+formed exactly before any rounding.
+
+Constant tables
+~~~~~~~~~~~~~~~
+
+Every table is a constant of the RTL computed from these formulas, where
+round() rounds half away from zero (no value of these tables lies on a tie):
+
+* Range window, n = 0 to N-1: W(n) = round(32768 sin^2(pi n / N)), unsigned.
+* Column window, n = 0 to 127: H(n) = round(32768 sin^2(pi n / 128)),
+  unsigned. This is SciPy's periodic Hann window scaled by 32768.
+* FFT twiddles for size M: T_M(m) = round(16384 cos(2 pi m / M)) +
+  j round(-16384 sin(2 pi m / M)).
+* Steering weights, angle bin a from -C/2 to C/2-1 and channel n:
+  A(a, n) = round(16384 cos(phi)) + j round(16384 sin(phi)) with
+  phi = -2 pi a (n - (C - 1)/2) / C. The phase reference is the array
+  centre, so a change of angle bin does not step the phase of a still
+  target.
+* TX1 correction for velocity bin v from -64 to 63:
+  K(v) = round(16384 cos(2 pi v / 256)) + j round(16384 sin(2 pi v / 256)).
+
+Ingest
+~~~~~~
+
+For each lane l of a complete chirp with samples s(n), n = 0 to N-1:
+
+* The clip flag of lane l is set if any s(n) equals -2048 or 2047.
+* The mean is mu = RNE(sum of s(n), log2 N).
+* The windowed sample is x(n) = RNE((s(n) - mu) W(n), 12), which lies in
+  16 bits without saturation.
+
+Frame 0 is the complex sequence x0(n) + j x1(n) (lanes 0 and 1), frame 1 is
+x2(n) + j x3(n).
+
+Range FFT
+~~~~~~~~~
+
+Each frame z(n) is transformed by the N-point FFT F_N defined below, giving
+Z(k) in 24-bit two's complement. F_M of a sequence of length M with data
+width w (the width of the input, 16 for the range FFT) is:
+
+* M = 2: outputs y(0) + y(1) and y(0) - y(1) at width w + 1.
+* M of 4 or more: a radix-2^2 step, then four F_(M/4) of width w + 2.
+  For n3 = 0 to M/4 - 1:
+
+  - a = y(n3) + y(n3 + M/2), b = y(n3 + M/4) + y(n3 + 3M/4),
+    c = y(n3) - y(n3 + M/2), d = y(n3 + M/4) - y(n3 + 3M/4);
+  - H(0, 0) = a + b, H(0, 1) = a - b, H(1, 0) = c - j d, H(1, 1) = c + j d;
+  - G(k1, k2)(n3) = H(k1, k2) if M = 4, and otherwise
+    RNE(H(k1, k2) T_M(n3 (k1 + 2 k2)), 14) with each part rounded on its own.
+    The data width stays w + 2 (the result never overflows it).
+
+  Output k = k1 + 2 k2 + 4 k3 is output k3 of F_(M/4) applied to G(k1, k2).
+
+For M = 512 the final radix-2 step at width 24 is scaled: its outputs are
+RNE(y(0) + y(1), 1) and RNE(y(0) - y(1), 1), each part on its own, so Z keeps
+24 bits. For M = 256 and M = 128 no stage is scaled, and the data width after
+the last stage is 16 + log2 M.
+
+The Hann window guarantees that no stage overflows: after s stages every value
+is a sum of 2^s windowed samples whose window weights add up to 2^(s-1).
+
+The two lanes of a frame are separated for k = 0 to B - 1, with Z(N) = Z(0):
+
+* Lane a: Xa(k) = RNE(Zr(k) + Zr(N-k), 1) + j RNE(Zi(k) - Zi(N-k), 1)
+* Lane b: Xb(k) = RNE(Zi(k) + Zi(N-k), 1) + j RNE(Zr(N-k) - Zr(k), 1)
+
+Lane a of frame f is channel 4t + 2f and lane b is channel 4t + 2f + 1, where
+t is the chirp's TX. Range bin k of every channel is 24-bit complex.
+
+Clutter filter
+~~~~~~~~~~~~~~
+
+Each range bin r of each channel c has a background G(c, r), a complex value
+with 34-bit parts that carry 10 fractional bits. For an input x (24-bit
+complex) and the chirp's shift s:
+
+* On the first complete chirp of each TX after the run starts (the seed
+  chirp), G = 1024 x and the output is y = 0.
+* On every later chirp, y = SAT(x - floor(G / 1024), 24) and
+  G = G + floor((1024 x - G) / 2^s), each part on its own, with floor as an
+  arithmetic shift.
+
+The output y of every bin and channel of the chirp replaces that bin's entry
+in the channel-vector memory. The per-hop summed power of range bin r is
+P(r) = sum over the hop's complete chirps and their channels of
+yr^2 + yi^2, an unsigned 56-bit value. The first complete chirp of a hop
+starts the sum, and a hop with no complete chirp has no defined power.
+
+Beamforming
+~~~~~~~~~~~
+
+For every slow-time sample m and every slot i, live or not, the beamformer
+forms one ring sample q. Let the slot's table entry give range start r0, span
+L (1 to 8), angle bin a and generation g, and let v be the slot's stored
+centroid (velocity bins, initially 0). The channel coefficients are
+
+* w(n) = A(a, n) for channels n below 4, and for every channel of the small
+  build;
+* w(n) = RNE(A(a, n) K(v), 14), each part on its own, for channels 4 to 7 of
+  the large build.
+
+The TX1 ramp lags the TX0 ramp by half a slow-time period, so a target at
+velocity bin v is rotated by exp(-j 2 pi v / 256) on channels 4 to 7, which
+K(v) removes. The sum alternates sign with the absolute range bin, because
+neighbouring bins of a Hann-windowed target have opposite sign:
+
+  acc = sum over r from r0 to r0 + L - 1 (r below B) of (-1)^r sum over n of
+  w(n) y(n, r)
+
+and q = SAT(RNE(acc, 17), 24), each part on its own. Bins at or beyond B add
+nothing. For a gap sample q = 0 and the gap flag is set.
+
+q is written to the slot's ring at the sample's ring index, with its gap
+flag. Every slot is written at every slow-time sample, so each ring holds
+consecutive samples by construction.
+
+Each slot keeps, for its current generation:
+
+* a fill count, the number of ring writes since the generation began,
+  saturating at 128;
+* the largest component magnitude max(|qr|, |qi|) written in each of the last
+  eight hops (the current one included);
+* its centroid v, which the features of each valid column replace.
+
+A new generation (see Track table) clears all three before the first write of
+the new generation. A centroid from a column of an older generation is
+ignored.
+
+Spectrogram column
+~~~~~~~~~~~~~~~~~~
+
+After the last slow-time sample of hop h, every slot i gets a column from the
+128 ring samples of sample numbers 16h - 112 to 16h + 15, oldest first,
+c(0) to c(127). Samples older than the fill count (index j below 128 minus the
+fill count) are taken as zero. Let M be the largest of the slot's eight hop
+maxima and b the bit length of M (0 for M = 0). The column exponent is
+e = b - 15, from -15 to 9. The scaled samples are
+
+* u(j) = c(j) 2^(-e) for e of 0 or less (exact), and
+* u(j) = SAT(RNE(c(j), e), 16) for e above 0,
+
+and the windowed samples are x(j) = RNE(u(j) H(j), 15), 16-bit complex. The
+128-point FFT F_128 gives X(k), with 23-bit parts, and the column bin is
+P(k) = RNE(Xr(k)^2 + Xi(k)^2, 14), a 32-bit unsigned value. P(k) 2^(2e + 14)
+approximates |DFT of c(j) H(j) / 32768|^2.
+
+Doppler bin k (0 to 127) is signed k' = k - 128 for k of 64 or more. A
+scatterer approaching the sensor gives negative k'. The velocity bin is
+v = -k', so positive velocity is approach and negative velocity is recession.
+A fall away from a sensor mounted above the occupant gives negative velocity.
+Columns are presented and analysed in velocity order, v from -64 to 63, that
+is FFT bin (-v) mod 128; v = -64 is FFT bin 64.
+
+Parseval bound. With E_in = sum over j of |x(j)|^2, every column satisfies
+|2^14 sum P(k) - 128 E_in| <= 2^-10 (128 E_in) + 2^9 sqrt(128 E_in) + 2^21.
+The bound covers the twiddle quantization (three rounded twiddle stages), the
+rounding of each twiddle product and the rounding of P(k).
+
+A column is valid when the slot is live, its fill count is 128, and at most
+``GAP_LIMIT`` of its 128 samples carry the gap flag. An invalid column is still
+computed and streamed, and its features are neutral.
+
+Features
+~~~~~~~~
+
+For each column, with P(v) in velocity order:
+
+* S0 = sum of P(v), exact.
+* Energy codes. For an exact unsigned value Q and exponent e, the energy code
+  is 0 if Q = 0. Otherwise let p be the bit position of Q's leading one. The
+  code is 512 (p + 2e + 31) + mant, where mant is the nine bits of Q below the
+  leading one (shifted left with zero fill if p < 9). Codes grow with
+  Q 2^(2e) and are compared as unsigned numbers. The total energy code is the
+  code of S0, and the band energy codes are the codes of the sum of P(v) over
+  velocity bins v from the band's low to its high edge, inclusive (empty if
+  low > high).
+* The column is below the floor when its total energy code is below
+  ``FLOOR``.
+* If the column is invalid, below the floor, or S0 = 0, the centroid, spread,
+  both envelopes and the history entry are zero. Otherwise:
+
+  - sh = max(0, bitlen(S0) - 17), Q(v) = floor(P(v) / 2^sh), and
+    S0' = sum Q(v), S1 = sum v Q(v), S2 = sum v^2 Q(v).
+  - Centroid c16 = sign(S1) floor(16 |S1| / S0'), in 1/16 bin.
+  - Spread d16 = max(0, floor(16 S2 / S0') - floor(c16^2 / 16)), the variance
+    in 1/16 bin^2, saturated to 65535.
+  - With T = floor(S0 / 2^sh) and the running sum C(v) of Q from -64 up to v,
+    the 10% envelope is the smallest v with 10 C(v) >= T, and the 90%
+    envelope the smallest v with 10 C(v) >= 9 T, each 63 if there is none.
+  - The history entry is the 10% envelope.
+
+* The slot's history holds the entries of its last 16 columns, newest first.
+  A valid column pushes its entry (zero below the floor). An invalid column
+  leaves the history unchanged. A new generation clears it to zeros. The swing
+  is max(0, -min(history)), from 0 to 64 bins.
+* The centroid sent back to the beamformer is RNE(c16, 4) clamped to -64 to
+  63, from each valid column.
+
+Events
+~~~~~~
+
+Each slot has an event state, a candidate timer and a stillness count. They
+change once per hop from the slot's features, and only for a valid column of
+a live slot. An invalid column changes nothing. A slot that is not live is in
+MONITOR with both counters zero, and a new generation returns it there. With
+E the total energy code and SW the swing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition, in order
+     - Next state
+   * - MONITOR (0)
+     - E >= MOTION_ON
+     - MOTION
+   * - MOTION (1)
+     - SW >= FALL_SWING; else E < MOTION_OFF
+     - CANDIDATE (timer 0); MONITOR
+   * - CANDIDATE (2)
+     - E < STILL_ENTER; else timer + 1 >= CAND_TIMEOUT; else
+     - STILL_CHECK (count 0); MOTION; CANDIDATE with timer + 1
+   * - STILL_CHECK (3)
+     - E >= STILL_EXIT; else E < STILL_ENTER and count + 1 >= STILL_HOPS;
+       else E < STILL_ENTER
+     - MOTION; ALARM; STILL_CHECK with count + 1
+   * - ALARM (4)
+     - E >= MOTION_ON
+     - MOTION
+
+A hop in STILL_CHECK with STILL_ENTER <= E < STILL_EXIT holds the count. An
+alarm is raised only on the STILL_CHECK to ALARM transition, so there is no
+alarm without a candidate fall followed by stillness. A slow slump whose
+swing stays below ``FALL_SWING`` never becomes a candidate and is not a fall.
+
+A slot in CANDIDATE, STILL_CHECK or ALARM is held (see Tracker).
+
+
+Track table
+-----------
+
+The track table gives each slot its live flag, manual flag, generation, range
+start, span and angle. The beamformer reads it and it changes at one point
+only: the swap, in the cycle in which the beamformer starts the first
+slow-time sample of a hop. The swap for hop h+1 waits until the tracker has
+finished with hop h, the column engine has read every ring for hop h and the
+centroids of hop h have been returned. At the run start the table is built
+directly for hop 0.
+
+The table for hop h+1 is formed from hop h's per-hop set:
+
+* A slot with MANUAL set is live and manual, with the set's range start,
+  span and angle.
+* With TRACK_EN set, every other slot takes the tracker's result for hop h.
+  With TRACK_EN clear, every other slot is free (not live).
+
+A slot's generation number (8 bits, wrapping) advances at a swap when the
+slot is born, dies, changes between manual and tracked, or is manual with a
+changed range start, span or angle. It also advances for every slot at the
+run start. Every unit clears its own state of a slot on a new generation, so a
+reused or reprogrammed slot never sees samples, maxima, centroids, histories
+or event states of its predecessor.
+
+Tracker
+~~~~~~~
+
+The tracker runs once per hop on the hop's summed power, off the decision
+path. It is skipped, and the non-manual slots keep their state, for a hop
+whose last slow-time sample is a gap.
+
+* CA-CFAR. For each range bin r, the training cells are the bins at distance
+  GUARD + 1 to GUARD + TRAIN on each side that exist. With n cells summing to
+  Z, bin r is detected when 16 n P(r) > SCALE Z and n > 0.
+* Peaks. A detected bin is a peak when P(r) > P(r - 1) and P(r) >= P(r + 1),
+  with a missing neighbour taken as 0. The MAX_DET largest peaks are kept,
+  the lower bin first on equal power.
+* Angle. For each peak the channel vector y(n, r) of the hop's last chirps is
+  read and D(a) = |sum over n of A(a, n) y(n, r)|^2 is formed exactly for
+  every angle bin a. The detection's angle is the a with the largest D(a),
+  the lowest a on equal values.
+* Slots taking part are the tracked slots that are live or tentative.
+  Detection d is in the gate of slot i when |r_d - r_i| <= range gate and
+  |a_d - a_i| <= angle gate, with r_i = r0 + floor(L / 2) the slot's centre
+  bin. Its distance is |r_d - r_i| + |a_d - a_i|.
+* Association. Each slot in slot order picks the gated detection at the
+  smallest distance, the lower detection index on equal distances. A detection
+  picked by several slots goes to the nearest of them, the lower slot on
+  equal distances. A slot that gets no detection coasts.
+* Update. An assigned live slot that is not held moves to the detection: its
+  centre becomes r_d, its range start max(0, r_d - floor(L / 2)) and its angle
+  a_d, and its miss count is cleared. A held slot keeps its position and its
+  miss count, but still takes its detection. A coasting live slot that is
+  not held adds one to its miss count and dies when the count reaches DEATH.
+* Birth. An assigned tentative slot adds one to its hit count and becomes
+  live when the count reaches BIRTH. A coasting tentative slot is freed. Each
+  detection assigned to no slot claims the lowest free tracked slot as
+  tentative with a hit count of 1, in detection order, while free slots
+  remain. A tentative slot has span DEFAULT_SPAN and moves to its detection
+  like a live slot.
+
+The association step for hop h waits for the event decisions of hop h, and
+the held flags are those after hop h's decisions. The tracker's result for hop
+h applies from the swap of hop h+1.
+
+
+Output streams
+--------------
+
+Event records
+~~~~~~~~~~~~~
+
+Every hop yields S records, one for each slot in slot order, whether the slot
+is live or not. A record is four 64-bit beats, and ``tlast`` is high on the
+fourth beat of every record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - Hop number
+   * - 0
+     - [35:32], [43:36]
+     - Slot, generation
+   * - 0
+     - [46:44]
+     - Event state after this hop
+   * - 0
+     - [47], [48], [49]
+     - Live, column valid, below floor
+   * - 0
+     - [50], [51], [52], [53]
+     - Alarm entered, candidate entered, released late, manual
+   * - 0
+     - [63:56]
+     - Range start
+   * - 1
+     - [15:0], [31:16], [47:32]
+     - Total, band 0 and band 1 energy codes
+   * - 1
+     - [52:48]
+     - Column exponent e, signed
+   * - 1
+     - [63:56]
+     - Gap samples in the column window
+   * - 2
+     - [11:0]
+     - Centroid c16, signed
+   * - 2
+     - [31:16]
+     - Spread d16
+   * - 2
+     - [39:32], [47:40]
+     - 10% and 90% envelopes, signed velocity bins
+   * - 2
+     - [54:48]
+     - Swing
+   * - 2
+     - [59:56], [63:60]
+     - Angle bin (signed), span
+   * - 3
+     - [11:0]
+     - Candidate timer in CANDIDATE, stillness count in STILL_CHECK, else 0
+   * - 3
+     - [15:12]
+     - Clip flags of the hop's chirps, ORed, lane i in bit 12 + i
+
+Unlisted bits are zero. Energies, envelopes, centroid, spread and swing are
+those of the hop's column (zero where the features are neutral).
+
+Spectrogram columns
+~~~~~~~~~~~~~~~~~~~
+
+Every hop yields one column for each live slot, in slot order. A column is
+130 beats of 32 bits, with ``tlast`` on the last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Content
+   * - 0
+     - Hop number
+   * - 1
+     - [3:0] slot, [11:4] generation, [12] live, [13] valid, [20:16] exponent
+       e (signed), [31:24] gap samples
+   * - 2 to 129
+     - P in velocity order, v = -64 first
+
+FIFOs and drops
+~~~~~~~~~~~~~~~
+
+The record FIFO holds 64 beats (two hops of the large build) and the column
+FIFO holds 2,048 beats (large build) or 512 beats (small build). An item (a
+record or a column) enters its FIFO whole or not at all: when the free space
+is less than the whole item at the moment its first beat would be written,
+the item is dropped, ``ERR_STATUS`` EVT_DROP or SPEC_DROP is set and the
+counter advances once for the item. Nothing in the block waits for a sink, so
+a stalled sink never changes the decisions, the timing or the other stream.
+
+
+Status and errors
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - MISSING
+     - A slot's window closes without a strobe
+   * - 1
+     - EARLY
+     - A stray strobe arrives
+   * - 2
+     - WRONG_TX
+     - A strobe in a slot's window has the wrong TX index
+   * - 3
+     - CUT_SHORT
+     - An acquisition is cut short
+   * - 4
+     - OVERRUN
+     - An accepted strobe finds no free chirp bank
+   * - 5
+     - STRAY
+     - A sample set arrives outside any acquisition while anchored
+   * - 6
+     - REANCHOR
+     - The timeline re-anchors
+   * - 7
+     - PAIR_GAP
+     - A slow-time sample has exactly one gap ramp (large build)
+   * - 8
+     - CLIP
+     - A complete chirp has a clipped lane
+   * - 9
+     - LATE
+     - A hop's records are released after their release time
+   * - 10
+     - EVT_DROP
+     - A record is dropped
+   * - 11
+     - SPEC_DROP
+     - A column is dropped
+
+``IRQ_STATUS`` bits are set by: HOP_DONE when a hop's records are released,
+ALARM when any slot enters ALARM, CANDIDATE when any slot enters CANDIDATE,
+and ERROR when any ``ERR_STATUS`` bit other than CLIP is set by an error.
+``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered, so it follows a
+status change by one cycle.
+
+
+Timing
+------
+
+All latencies are in cycles of ``clk`` and hold at any sample interval and at
+any ramp spacing at or above the minimum spacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+     - Large build
+     - Small build
+     - Target
+   * - Chirp latency: last sample to last clutter output of the chirp
+     - 4N + K_CLUT, K_CLUT in [0, 100]
+     - 2,048 to 2,148
+     - 1,024 to 1,124
+     - 2,600 and 1,500
+   * - Decision latency L_DEC: T_end(h) to the first record beat of hop h
+     - 6N + 192 S + 512
+     - 5,120
+     - 2,432
+     - 8,000 and 3,200
+   * - Minimum ramp spacing at sample interval Ti cycles
+     - max(N Ti + 2 TOL + 32, 2N + 64, ceil((L_DEC - 4N + 512) / NUM_TX))
+     - 1,792 at Ti = 1
+     - 1,920 at Ti = 1
+     -
+
+The chirp latency is measured from the cycle of a complete chirp's N-th
+sample set to the cycle in which the last clutter output of that chirp is
+written. It is the same for every chirp of a run, and K_CLUT is a constant of
+the RTL.
+
+The first beat of hop h's first record is presented on ``m_axis_evt`` in
+cycle T_end(h) + L_DEC if the record FIFO is empty then, and the S records
+follow without gaps while ``tready`` is high. If a hop's decisions are not
+ready by then, which cannot happen at or above the minimum spacing, the hop is
+released as soon as they are, its records carry the late flag and LATE is set.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+* An APB write and a hardware update of the same status bit in one cycle:
+  the hardware set wins (see Write and status interactions).
+* An APB write to a shadow register in a load cycle joins the next load.
+* A strobe and a sample set in one cycle: the sample set is taken first (see
+  Strobes and slots).
+* Two slots picking one detection: the nearer slot wins, then the lower slot.
+* Writing ``CTRL.ENABLE`` to 0 in the cycle in which a pending start would
+  take effect cancels the start.
+
+
+Observation points
+------------------
+
+Testbenches may probe these wires of ``brk_rsp`` by hierarchical name. They
+are part of this specification, so their names and timing are kept stable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wire
+     - Width
+     - Meaning
+   * - ``obs_cv_valid``, ``obs_cv_addr``, ``obs_cv_data``
+     - 1, log2(C B), 48
+     - A clutter output y is written to the channel-vector memory at address
+       channel x B + bin, real part in bits 23:0
+   * - ``obs_hp_valid``, ``obs_hp_bank``, ``obs_hp_addr``, ``obs_hp_data``
+     - 1, 1, log2 B, 56
+     - A hop-power word is written; the bank is the hop number modulo 2 and
+       the last write of a bin in a hop holds P(r)
+   * - ``chirp_done_valid``, ``chirp_done_desc``
+     - 1, 52
+     - A slot's chirp-path work is complete: one cycle after its last
+       ``obs_cv`` write for a complete chirp, or the gap's turn for a gap
+   * - ``obs_ring_valid``, ``obs_ring_addr``, ``obs_ring_data``
+     - 1, log2(S) + 7, 49
+     - A ring sample is written at address slot x 128 + ring index, real
+       part in bits 23:0, imaginary part in bits 47:24, gap flag in bit 48
+
+The chirp descriptor ``chirp_done_desc`` holds the hop number in bits 31:0,
+the slow-time sample within the hop in bits 35:32, the TX in bit 36, the gap
+flag in bit 37, the gap cause in bits 40:38 (0 none, 1 MISSING, 2 WRONG_TX,
+3 CUT_SHORT, 4 OVERRUN, 5 REANCHOR), the clip flags in bits 44:41, the
+clutter shift in bits 48:45, first and last ramp of the hop in bits 49 and
+50, and in bit 51 whether the slow-time sample is a gap (valid on its last
+ramp). The chirp latency is measured to the cycle of a complete chirp's last
+``obs_cv_valid``.
