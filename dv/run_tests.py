@@ -1,0 +1,76 @@
+#!/usr/bin/env python3
+"""Run registered make test targets and print one summary line."""
+
+import argparse
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+
+def known_failures(path):
+    # Collect test names listed in the known-issues table
+    if not path.exists():
+        return set()
+    return set(re.findall(r"``(test-[\w-]+)``", path.read_text()))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--known", type=Path, required=True)
+    parser.add_argument("--log-dir", type=Path, default=Path("build/logs"))
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+
+    known = known_failures(args.known)
+    args.log_dir.mkdir(parents=True, exist_ok=True)
+    passed, failed, known_failed, unexpected = [], [], [], []
+
+    if not args.tests:
+        print("no tests registered")
+        print("0 passed, 1 failed")
+        return 1
+
+    for name in args.tests:
+        target = f"test-{name}"
+        log = args.log_dir / f"{name}.log"
+        start = time.time()
+        print(f"-- {target} ...", flush=True)
+        try:
+            with log.open("w") as handle:
+                result = subprocess.run(["make", "--no-print-directory", target],
+                                        stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=args.timeout)
+            ok = result.returncode == 0
+        except subprocess.TimeoutExpired:
+            ok = False
+            with log.open("a") as handle:
+                handle.write(f"\nwall-clock limit of {args.timeout} s reached\n")
+        took = time.time() - start
+        if ok:
+            passed.append(name)
+            if target in known:
+                print(f"   pass  ({took:.0f} s), listed as a known issue: remove it from the list")
+            else:
+                print(f"   pass  ({took:.0f} s)")
+        else:
+            failed.append(name)
+            tail = log.read_text(errors="replace").splitlines()[-15:]
+            print(f"   FAIL  ({took:.0f} s), log {log}")
+            for line in tail:
+                print(f"   | {line}")
+            (known_failed if target in known else unexpected).append(name)
+
+    print()
+    if known_failed:
+        print("failing as listed in the known issues: " + ", ".join(known_failed))
+    if unexpected:
+        print("unexpected failures: " + ", ".join(unexpected))
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
