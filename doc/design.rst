@@ -1,0 +1,112 @@
+Bracken-RSP design
+==================
+
+This guide describes how the units of ``brk_rsp`` divide the work and what
+passes between them. The specification (``doc/interface.rst``) fixes what is
+seen at the ports and every number format. This page fixes the internal
+hand-offs, which you need when you change a unit.
+
+Data path
+---------
+
+::
+
+   ADC --> brk_ingest --> brk_rfft --> brk_clutter --> channel vectors --+--> brk_bf --> rings --> brk_stft --> brk_feat --> brk_event --> m_axis_evt, irq
+             |  descriptors and hop events                hop power --> brk_track --> track table --+        ^ centroids |              +--> m_axis_spec
+   s_apb --> brk_regs: shadow and active sets to brk_ingest, status from every unit
+
+All units run on ``clk`` with the synchronous reset ``rst_n``. No hand-off
+has backpressure. Every consumer is sized and scheduled so that it always
+accepts, and ownership of each shared buffer is passed by the pulses below.
+
+Hand-offs
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From, to
+     - Contract
+   * - ``rd_valid``, ``rd_data``, ``rd_first``, ``rd_frame``, ``rd_last``
+     - ingest, rfft
+     - One complex point a cycle, ``{im, re}`` of 16 bits each. Frame 0
+       (lanes 0 and 1) on N consecutive cycles, then frame 1 (lanes 2 and 3)
+       on the next N cycles. ``rd_first`` marks point 0 of each frame,
+       ``rd_last`` the last point of frame 1.
+   * - ``desc_valid``, ``desc_data``
+     - ingest, clutter
+     - One descriptor per resolved ramp slot, in slot order. A complete
+       chirp's descriptor is sent when the chirp is admitted to read-out, a
+       gap's when it is resolved and every earlier slot's descriptor has been
+       sent. Field positions are ``DESC_*`` in ``brk_defs.vh``.
+   * - ``hop_evt_*``
+     - ingest, track, stft, feat, event
+     - ``hop_evt_start`` marks the run start (hop 0, the run-start set).
+       Otherwise the pulse is the hop-end event of hop ``hop_evt_hop`` in
+       cycle T_end, with the hop's own per-hop set and whether its last
+       slow-time sample is a gap. Consumers capture the set on the pulse.
+   * - ``prof_*``
+     - rfft, clutter
+     - For each range bin, lane a then lane b on consecutive cycles, frame 0
+       then frame 1, 2N cycles without a break. ``{im, re}`` of 24 bits each.
+   * - ``chirp_done_valid``, ``chirp_done_desc``
+     - clutter, bf
+     - One pulse per descriptor, in order, one cycle after the chirp's last
+       channel-vector write, or at the gap's turn.
+   * - ``bf_cv_rd_*``, ``trk_cv_rd_*``, ``cv_rd_data``
+     - bf and track, clutter
+     - Channel-vector reads at address channel x B + bin, data two cycles
+       after the request. The beamformer and the tracker never read in the
+       same cycle.
+   * - ``hp_rd_*``, ``hp_rd_data``, ``hp_done_*``
+     - track, clutter
+     - Hop-power reads, data two cycles after the request. ``hp_done`` pulses
+       once per hop after the chirp-done of the hop's last slot.
+   * - ``cv_release``
+     - track, ingest
+     - The channel vectors of one slow-time sample are free. For the last
+       sample of a hop it follows the tracker's channel-vector reads.
+   * - ``hp_bank_busy``
+     - track, ingest
+     - Bank b still holds a hop the tracker has not read. Ingest admits no
+       first chirp of a hop of parity b while it is set.
+   * - ``swap_req``, ``swap_ack``, ``track_table``
+     - bf, track
+     - The beamformer holds ``swap_req`` when it is ready to start the first
+       slow-time sample of a hop. ``swap_ack`` pulses when the tracker's
+       result is ready. The table changes at the end of the ack cycle.
+   * - ``sample_valid``, ``sample_last``, ``sample_gap``
+     - bf, track
+     - A slow-time sample has been written to every ring.
+   * - ``ring_rd_*``, ``ring_rd_data``
+     - stft, bf
+     - Ring reads at slot x 128 + ring index, ``{gap, im, re}``, data two
+       cycles after the request.
+   * - ``hop_valid``, ``hop_hop``, ``hop_clip``, ``slot_info``
+     - bf, stft
+     - After the last slow-time sample of a hop: the hop number, the ORed
+       clip flags and per slot the fields ``SI_*`` (live, manual, generation,
+       range, span, angle, fill count, largest of the eight hop maxima).
+   * - ``read_done``
+     - stft, bf
+     - Every ring has been read for the hop.
+   * - ``col_bin_*``, ``col_done_valid``, ``col_info``
+     - stft, feat
+     - Each column bin as it is written, at its FFT index. ``col_done``
+       follows the column's last bin with the fields ``CI_*``, including the
+       column bank.
+   * - ``col_rd_*``, ``col_rd_data``, ``col_release``
+     - feat, stft
+     - Column-buffer reads, data two cycles after the request.
+       ``col_release`` frees the oldest bank.
+   * - ``feat_valid``, ``feat_data``
+     - feat, event
+     - One feature set per slot per hop, in slot order, fields ``FT_*``.
+   * - ``cen_valid``, ``cen_slot``, ``cen_gen``, ``cen_value``, ``cen_done``
+     - feat, bf
+     - The centroid of each valid column, then ``cen_done`` once the hop's
+       last slot is done.
+   * - ``decisions_done``, ``slot_held``
+     - event, track
+     - Every slot's decision of the hop is made, and the held flags after it.
