@@ -672,12 +672,13 @@ and the windowed samples are x(j) = RNE(u(j) H(j), 15), 16-bit complex. The
 P(k) = RNE(Xr(k)^2 + Xi(k)^2, 14), a 32-bit unsigned value. P(k) 2^(2e + 14)
 approximates |DFT of c(j) H(j) / 32768|^2.
 
-Doppler bin k (0 to 127) is signed k' = k - 128 for k of 64 or more. A
-scatterer approaching the sensor gives negative k'. The velocity bin is
-v = -k', so positive velocity is approach and negative velocity is recession.
-A fall away from a sensor mounted above the occupant gives negative velocity.
-Columns are presented and analysed in velocity order, v from -64 to 63, that
-is FFT bin (-v) mod 128; v = -64 is FFT bin 64.
+A scatterer approaching the sensor moves its energy to FFT bins just below
+128, one receding to bins just above 0. The velocity bin v of FFT bin k is
+(-k) mod 128 read as a 7-bit two's complement number, from -64 to 63, so
+positive velocity is approach and negative velocity is recession, and FFT bin
+64 is v = -64. A fall away from a sensor mounted above the occupant gives
+negative velocity. Columns are presented and analysed in velocity order, v
+from -64 to 63, that is FFT bin (-v) mod 128.
 
 Parseval bound. With E_in = sum over j of |x(j)|^2, every column satisfies
 |2^14 sum P(k) - 128 E_in| <= 2^-10 (128 E_in) + 2^9 sqrt(128 E_in) + 2^21.
