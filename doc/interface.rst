@@ -685,8 +685,9 @@ Parseval bound. With E_in = sum over j of |x(j)|^2, every column satisfies
 The bound covers the twiddle quantization (three rounded twiddle stages), the
 rounding of each twiddle product and the rounding of P(k).
 
-A column is valid when the slot is live, its fill count is 128, and at most
-``GAP_LIMIT`` of its 128 samples carry the gap flag. An invalid column is still
+The gap count of a column is the number of its samples, among those not
+taken as zero, that carry the gap flag. A column is valid when the slot is
+live, its fill count is 128, and its gap count is at most ``GAP_LIMIT``. An invalid column is still
 computed and streamed, and its features are neutral.
 
 Features
