@@ -4,6 +4,11 @@
 -GNUM_SLOTS=2
 rtl/brk_ram_1p.v
 rtl/brk_ram_1r1w.v
+rtl/brk_rom_window.v
+rtl/brk_rom_hann.v
+rtl/brk_rom_twiddle.v
+rtl/brk_rom_steer.v
+rtl/brk_rom_corr.v
 rtl/brk_fifo.v
 rtl/brk_divider.v
 rtl/brk_regs.v
