@@ -15,3 +15,13 @@ ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
 SYNTH          ?= gatesyn
 PNR_EXE        ?= /usr/local/bin/laypnr
 EQCHECK        ?= eqcheck
+
+# Check that every tool named here is installed
+TOOLS_REQUIRED := poppy gatesyn
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(TOOLS_REQUIRED); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@echo "tools present: $(TOOLS_REQUIRED)"
