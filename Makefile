@@ -4,25 +4,46 @@ BUILDS    := large small
 BUILD_DIR ?= build
 SEED      ?= 1
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 
-.PHONY: all lint elab test
+.PHONY: all lint elab test lint-illegal elab-illegal
 
 all: lint test elab
 
-# Lint every shipped build
-lint: $(addprefix lint-,$(BUILDS))
+ILLEGAL_BUILD_STOP := brk_rsp_build_must_be_2tx_512_8slots_or_1tx_256_2slots
+
+# Lint every shipped build, then check that an illegal build stops
+lint: $(addprefix lint-,$(BUILDS)) lint-illegal
 
 lint-%:
 	@echo "== lint $* build"
 	verilator --lint-only -Wall --top-module brk_rsp -f rtl/brk_$*.f rtl/lint_waivers.vlt
 	slang --top brk_rsp -Weverything -f rtl/brk_$*.f
 
-# Read the whole design as synthesis does
-elab: $(addprefix elab-,$(BUILDS))
+lint-illegal:
+	@echo "== lint of an illegal parameter set must stop"
+	@mkdir -p $(BUILD_DIR)/lint
+	@sed 's/-GNUM_SLOTS=2/-GNUM_SLOTS=4/' rtl/brk_small.f > $(BUILD_DIR)/lint/illegal.f
+	@! verilator --lint-only --top-module brk_rsp -f $(BUILD_DIR)/lint/illegal.f > $(BUILD_DIR)/lint/illegal_verilator.log 2>&1
+	@grep -q $(ILLEGAL_BUILD_STOP) $(BUILD_DIR)/lint/illegal_verilator.log
+	@! slang --top brk_rsp -f $(BUILD_DIR)/lint/illegal.f > $(BUILD_DIR)/lint/illegal_slang.log 2>&1
+	@grep -q $(ILLEGAL_BUILD_STOP) $(BUILD_DIR)/lint/illegal_slang.log
+	@echo "   stopped with the build message in both linters"
+
+# Read the whole design as synthesis does, then check that an illegal build stops
+elab: $(addprefix elab-,$(BUILDS)) elab-illegal
+
+elab-illegal: lint-illegal
+	@echo "== elaboration of an illegal parameter set must stop"
+	@mkdir -p $(BUILD_DIR)/elab
+	@! $(ELAB_LINT) --top brk_rsp -f $(BUILD_DIR)/lint/illegal.f > $(BUILD_DIR)/elab/illegal.log 2>&1
+	@grep -q $(ILLEGAL_BUILD_STOP) $(BUILD_DIR)/elab/illegal.log
+	@echo "   stopped with the build message"
 
 elab-%:
 	@echo "== elab $* build"
