@@ -1,0 +1,145 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan added the
+cases R2-1 to R2-5. The table keeps each failing case, its severity, the fix
+now in the specification, and the test or run that covers it. A finding whose
+test has not yet run says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Enable is cleared just after a hop's last ramp and set again at once.
+       The admitted chirp reaches the clutter filter after the restart, seeds
+       the new run, adds to the new hop 0's power and raises a cleared fill
+       count, and its hop-end event releases old records into the new run.
+     - Serious
+     - A start takes effect only when the pipeline is idle (``STATUS.BUSY``
+       low, ``START_PENDING`` while waiting).
+     - ``test-small_enable_toggle``, not yet run
+   * - DR-2
+     - An occupant falls and lies still. The background absorbs the body,
+       CFAR stops detecting it, and the death counter frees the slot during
+       the stillness check, so the fall is missed or a newcomer inherits the
+       check.
+     - Serious
+     - A slot in CANDIDATE, STILL_CHECK or ALARM is held: the tracker keeps
+       its position and never kills or reuses it.
+     - Tracker not built yet; planned ``test-large_fall_held``
+   * - DR-3
+     - A slot with an empty or partly filled ring gives total energy 0, a 0/0
+       centroid and envelopes at the most negative bin, which reads as a
+       fast negative swing followed by stillness, so an empty slot alarms.
+     - Serious
+     - A column is valid only with a full window of the slot's generation.
+       Invalid columns give neutral features and never move the state. Zero
+       energy gives zero velocity.
+     - ``test-feat_unit`` (invalid and zero columns), not yet run
+   * - DR-4
+     - Large build, TX0 ramp of a slow-time sample missing, TX1 ramp good. The
+       beamformer combines the previous sample's TX0 vectors with this TX1
+       chirp and writes an unflagged sample with up to pi of phase error.
+     - Serious
+     - A slow-time sample is a gap when either ramp is a gap (PAIR_GAP). A hop
+       whose last sample is a gap gets no tracker update.
+     - ``test-large_pair_gap``, not yet run
+   * - DR-5
+     - The timeline anchored on the last accepted strobe, so after one
+       missing strobe every later strobe fell outside its window. A
+       restarted sequence or a front end that stops mid-ramp stalled the
+       timeline for good.
+     - Serious
+     - The timeline free-runs on the spacing and is re-centred by each
+       accepted strobe. Any strobe or the close of the next window cuts an
+       acquisition short. Agreeing stray strobes re-anchor it.
+     - ``test-small_faults``, ``test-ingest_unit``, not yet run
+   * - DR-6
+     - The track table was swapped at the hop-end event while the beamformer
+       also waited for the pending table. Two swap points made the model
+       unwritable and lost a column or beamformed with the next hop's
+       geometry.
+     - Serious
+     - One swap point, when the beamformer starts a hop's first sample,
+       gated on the tracker's, the column engine's and the centroids' work
+       of the previous hop.
+     - ``test-small_slot_reprogram``, not yet run
+   * - DR-7
+     - A slot reused by a weak newcomer kept the previous occupant's swing
+       history, event state, hop maxima and TX1 centroid, giving a false
+       candidate fall, lost precision and a phase error.
+     - Serious
+     - A per-slot generation number advances on birth, death and
+       reprogramming, and every unit clears its own state of the slot.
+     - ``test-small_slot_reprogram``, ``test-bf_unit``, not yet run
+   * - DR-8
+     - At one sample set every 30 cycles a large-build hop is 491,520 cycles,
+       so an RTL fall scenario of 160 hops is far beyond any test budget.
+     - Serious
+     - RTL tests drive one sample set a cycle with a short ramp spacing, and
+       full-length scenarios run through the model.
+     - Every top-level test has a cycle budget; not yet run
+   * - DR-9
+     - With two column banks the third column overwrites the one the feature
+       pass is still reading.
+     - Minor
+     - Three column banks.
+     - Bank-ownership assertion in the column engine's checker, not yet run
+   * - DR-10
+     - A 40-bit hop-power word needs a pre-shift that zeroes lanes near the
+       noise floor.
+     - Minor
+     - 56-bit hop-power words.
+     - ``test-clutter_unit``, not yet run
+   * - DR-11
+     - At short ramp spacing the hop-end event reached the tracker, features
+       and events after the next hop's load, so a mid-hop threshold write
+       applied to its own hop.
+     - Minor
+     - Each hop uses the set loaded for it, carried with its hop-end event.
+     - ``test-small_thresholds``, not yet run
+   * - R2-1
+     - One scatterer at the centre of a slot's span. Hann-windowed range bins
+       next to the peak have opposite sign, so the span sum A - A/2 - A/2
+       cancels the target.
+     - Serious
+     - The span sum alternates sign with the absolute range bin.
+     - ``test-bf_unit`` (span gain), not yet run
+   * - R2-2
+     - A candidate fall, then a front-end outage. Every sample is a zero gap,
+       the columns have zero energy, the stillness timer runs out and an
+       alarm is raised without any observation.
+     - Serious
+     - A column with more gap samples than ``GAP_LIMIT`` is invalid.
+     - ``test-small_outage``, not yet run
+   * - R2-3
+     - A still target between two angle bins. With steering phase referenced
+       to channel 0, each change of angle bin steps the ring phase by up to
+       157 degrees and spreads a single Doppler line.
+     - Serious
+     - Steering weights are referenced to the array centre.
+     - ``test-bf_unit`` (angle change), not yet run
+   * - R2-4
+     - A person sits still. Receiver noise is flat over the column, its 10%
+       envelope is near -5 m/s and enters the swing history, so a later arm
+       movement looks like a fall.
+     - Serious
+     - Columns below ``FLOOR`` give zero centroid and envelopes and push zero
+       into the history.
+     - ``test-feat_unit`` (floor), not yet run
+   * - R2-5
+     - The tracker read the held flags while the event unit was still
+       deciding the hop, so a slot entering candidate fall in the hop its
+       miss limit was reached was killed.
+     - Serious
+     - The tracker's association for hop h waits for hop h's decisions and
+       uses the held flags after them.
+     - Tracker not built yet; planned ``test-track_unit``
