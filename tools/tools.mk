@@ -25,3 +25,16 @@ tools-check:
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@echo "tools present: $(TOOLS_REQUIRED)"
+
+# Synthesis of a build at the slow corner with the ASAP7 macros
+ASAP7_LIBS  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
+                    $(ASAP7_LIBS)/asap7sc7p5t_$(group))
+SYNTH_MACRO_LIBS = $(wildcard $(ASAP7_LIBS)/fakeram*.lib $(ASAP7_LIBS)/fakeregfile*.lib)
+
+synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$*.f $(BUILD_DIR)/synth/$* $(shell nproc) \
+	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
+	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$*/synth.log | head -n 20

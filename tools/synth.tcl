@@ -1,0 +1,53 @@
+# Synthesis of one build of brk_rsp
+#
+# Arguments: file list, output folder. The Liberty files come from the
+# environment variable SYNTH_LIBS (cells first, macros last, because the first
+# library sets the time unit).
+
+set file_list  [lindex $argv 0]
+set out_dir    [lindex $argv 1]
+set threads    [expr {[llength $argv] > 2 ? [lindex $argv 2] : 4}]
+file mkdir $out_dir
+
+# Read the libraries
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Read the file list: include folders, parameters and sources
+set includes {}
+set parameters {}
+set sources {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} { continue }
+  if {[string match "+incdir+*" $line]} {
+    lappend includes -include [string range $line 8 end]
+  } elseif {[string match "-G*" $line]} {
+    lappend parameters -parameter [string range $line 2 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $handle
+read_rtl -top brk_rsp -define BRK_MACROS {*}$includes {*}$parameters {*}$sources
+link_design brk_rsp
+read_sdc syn/constraints.sdc
+
+# Build
+set_thread_count $threads
+set_design_rules -same_polarity
+synthesize -effort 2 -stages $out_dir/stages
+
+# Report
+report_worst_slack -max
+report_worst_slack -min
+report_tns -max
+report_checks -path_count 10 -format end
+report_checks -path_count 3
+report_design_area
+report_memories
+report_cell_usage
+write_netlist $out_dir/brk_rsp.v
