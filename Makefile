@@ -11,7 +11,7 @@ include tools/tools.mk
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 
-.PHONY: all lint elab test lint-illegal elab-illegal
+.PHONY: all lint elab test synth lint-illegal elab-illegal
 
 all: lint test elab
 
@@ -54,3 +54,4 @@ elab-%:
 # Run every registered test and summarize
 test:
 	python3 dv/run_tests.py --known doc/known_issues.rst $(TESTS)
+synth: $(addprefix synth-,$(BUILDS))
