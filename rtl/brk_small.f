@@ -14,6 +14,7 @@ rtl/brk_divider.v
 rtl/brk_regs.v
 rtl/brk_ingest.v
 rtl/brk_rfft.v
+rtl/brk_clutter_power.v
 rtl/brk_clutter.v
 rtl/brk_track.v
 rtl/brk_bf.v

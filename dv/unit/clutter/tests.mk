@@ -1,0 +1,7 @@
+TESTS += clutter_small clutter_large
+
+test-clutter_small:
+	$(SIM) -f rtl/brk_small.f rtl/brk_clutter_checker.sv dv/unit/clutter/tb_clutter.sv --top tb_clutter --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_clutter)
+
+test-clutter_large:
+	$(SIM) -f rtl/brk_large.f rtl/brk_clutter_checker.sv dv/unit/clutter/tb_clutter.sv --top tb_clutter --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_clutter)

@@ -1,0 +1,191 @@
+// Bracken-RSP clutter filter checker
+
+module brk_clutter_checker #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+) (
+    input wire                                         clk,
+    input wire                                         rst_n,
+    input wire                                         desc_valid,
+    input wire [                                 51:0] desc_data,
+    input wire                                         desc_pop,
+    input wire [                                  3:0] desc_count_reg,
+    input wire                                         head_valid,
+    input wire                                         head_gap,
+    input wire                                         cv_done,
+    input wire                                         param_push,
+    input wire                                         chirp_start,
+    input wire [                                  2:0] param_count_reg,
+    input wire                                         prof_valid,
+    input wire                                         prof_lane,
+    input wire [         $clog2(SAMPLES_PER_RAMP)-2:0] prof_bin,
+    input wire                                         bf_cv_rd_en,
+    input wire                                         trk_cv_rd_en,
+    input wire                                         cv_rd_en,
+    input wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] cv_rd_addr,
+    input wire                                         obs_cv_valid,
+    input wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] obs_cv_addr,
+    input wire                                         bg_rd_en,
+    input wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] bg_rd_addr,
+    input wire                                         bg_wr_en,
+    input wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] bg_wr_addr,
+    input wire                                         power_rd_en,
+    input wire                                         power_rd_bank,
+    input wire                                         hp_rd_en,
+    input wire                                         hp_rd_bank,
+    input wire [         $clog2(SAMPLES_PER_RAMP)-2:0] hp_rd_addr,
+    input wire                                         obs_hp_valid,
+    input wire                                         obs_hp_bank,
+    input wire [         $clog2(SAMPLES_PER_RAMP)-2:0] obs_hp_addr,
+    input wire                                         done_valid_reg,
+    input wire [                                 51:0] done_desc_reg,
+    input wire                                         hp_pending_reg,
+    input wire                                         tail_enter,
+    input wire                                         tail_leave,
+    input wire                                         tail_count_reg,
+    input wire                                         busy
+);
+
+  localparam CV_AW = $clog2(2 * NUM_TX * SAMPLES_PER_RAMP);
+  localparam DESC_DEPTH = 8;
+  localparam PARAM_DEPTH = 4;
+  localparam RMW_SPAN = 6;
+  localparam DESC_GAP = 37;
+  localparam DESC_ALPHA_LSB = 45;
+  localparam DESC_LAST = 50;
+
+  // Descriptor and parameter FIFOs
+  desc_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> (desc_count_reg < DESC_DEPTH) || desc_pop);
+
+  desc_pop_needs_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> head_valid);
+
+  chirp_end_matches_head :
+  assert property (@(posedge clk) disable iff (!rst_n) cv_done |-> head_valid && !head_gap);
+
+  param_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      param_push |-> (param_count_reg < PARAM_DEPTH) || chirp_start);
+
+  chirp_has_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) chirp_start |-> param_count_reg != 0);
+
+  chirp_starts_at_bin_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chirp_start |-> prof_valid && !prof_lane && prof_bin == 0);
+
+  shift_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_data[DESC_GAP] |->
+      desc_data[DESC_ALPHA_LSB+:4] >= 4 && desc_data[DESC_ALPHA_LSB+:4] <= 10);
+
+  // Shared read ports
+  one_channel_vector_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bf_cv_rd_en && trk_cv_rd_en));
+
+  channel_vector_no_read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cv_rd_en && obs_cv_valid && cv_rd_addr == obs_cv_addr));
+
+  hop_power_bank_not_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(power_rd_en && hp_rd_en && power_rd_bank == hp_rd_bank));
+
+  hop_power_no_read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hp_rd_en && obs_hp_valid && hp_rd_bank == obs_hp_bank && hp_rd_addr == obs_hp_addr));
+
+  // Background read-modify-write: no address is read again before its write
+  reg [CV_AW-1:0] rmw_addr[0:RMW_SPAN-1];
+  reg [RMW_SPAN-1:0] rmw_valid;
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rmw_valid <= {RMW_SPAN{1'b0}};
+    end else begin
+      rmw_valid <= {rmw_valid[RMW_SPAN-2:0], bg_rd_en};
+    end
+    rmw_addr[0] <= bg_rd_addr;
+    for (index = 1; index < RMW_SPAN; index = index + 1) rmw_addr[index] <= rmw_addr[index-1];
+  end
+
+  generate
+    genvar stage;
+    for (stage = 0; stage < RMW_SPAN; stage = stage + 1) begin : g_rmw
+      background_no_hazard :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bg_rd_en && rmw_valid[stage] |-> bg_rd_addr != rmw_addr[stage]);
+    end
+  endgenerate
+
+  background_no_read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bg_rd_en && bg_wr_en && bg_rd_addr == bg_wr_addr));
+
+  // Hop done bookkeeping
+  one_hop_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_reg && done_desc_reg[DESC_LAST] |-> !hp_pending_reg);
+
+  one_chirp_tail_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_enter |-> !tail_count_reg || tail_leave);
+
+  tail_leave_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_leave |-> tail_count_reg);
+
+  busy_while_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> busy);
+
+endmodule
+
+bind brk_clutter brk_clutter_checker #(
+    .NUM_TX          (NUM_TX),
+    .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+    .NUM_SLOTS       (NUM_SLOTS)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .desc_valid     (desc_valid),
+    .desc_data      (desc_data),
+    .desc_pop       (desc_pop),
+    .desc_count_reg (desc_count_reg),
+    .head_valid     (head_valid),
+    .head_gap       (head_gap),
+    .cv_done        (cv_done),
+    .param_push     (param_push),
+    .chirp_start    (chirp_start),
+    .param_count_reg(param_count_reg),
+    .prof_valid     (prof_valid),
+    .prof_lane      (prof_lane),
+    .prof_bin       (prof_bin),
+    .bf_cv_rd_en    (bf_cv_rd_en),
+    .trk_cv_rd_en   (trk_cv_rd_en),
+    .cv_rd_en       (cv_rd_en),
+    .cv_rd_addr     (cv_rd_addr),
+    .obs_cv_valid   (obs_cv_valid),
+    .obs_cv_addr    (obs_cv_addr),
+    .bg_rd_en       (bg_rd_en),
+    .bg_rd_addr     (bg_rd_addr),
+    .bg_wr_en       (bg_wr_en),
+    .bg_wr_addr     (bg_wr_addr),
+    .power_rd_en    (power_rd_en),
+    .power_rd_bank  (power_rd_bank),
+    .hp_rd_en       (hp_rd_en),
+    .hp_rd_bank     (hp_rd_bank),
+    .hp_rd_addr     (hp_rd_addr),
+    .obs_hp_valid   (obs_hp_valid),
+    .obs_hp_bank    (obs_hp_bank),
+    .obs_hp_addr    (obs_hp_addr),
+    .done_valid_reg (done_valid_reg),
+    .done_desc_reg  (done_desc_reg),
+    .hp_pending_reg (hp_pending_reg),
+    .tail_enter     (tail_enter),
+    .tail_leave     (tail_leave),
+    .tail_count_reg (tail_count_reg),
+    .busy           (busy)
+);
