@@ -13,6 +13,10 @@ rtl/brk_fifo.v
 rtl/brk_divider.v
 rtl/brk_regs.v
 rtl/brk_ingest.v
+rtl/brk_fft_tag.v
+rtl/brk_fft_bf.v
+rtl/brk_fft_twiddle.v
+rtl/brk_fft_sdf.v
 rtl/brk_rfft.v
 rtl/brk_clutter_power.v
 rtl/brk_clutter.v
