@@ -7,26 +7,196 @@ module brk_ram_1r1w #(
     input  wire                     clk,
     input  wire                     wr_en,
     input  wire [$clog2(DEPTH)-1:0] wr_addr,
-    input  wire [WIDTH-1:0]         wr_data,
+    input  wire [        WIDTH-1:0] wr_data,
     input  wire                     rd_en,
     input  wire [$clog2(DEPTH)-1:0] rd_addr,
-    output reg  [WIDTH-1:0]         rd_data
+    output reg  [        WIDTH-1:0] rd_data
 );
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [WIDTH-1:0] array_out_reg;
-  reg             rd_en_reg;
+  localparam AW = $clog2(DEPTH);
+  localparam FLOP_LIMIT = 4096;
 
-  // Write port
-  always @(posedge clk) begin
-    if (wr_en) mem[wr_addr] <= wr_data;
-  end
+`ifdef BRK_MACROS
+  localparam MACROS_ON = 1;
+`else
+  localparam MACROS_ON = 0;
+`endif
+  localparam USE_MACRO = MACROS_ON && (DEPTH * WIDTH > FLOP_LIMIT);
 
-  // Read port, array then output register
-  always @(posedge clk) begin
-    rd_en_reg <= rd_en;
-    if (rd_en) array_out_reg <= mem[rd_addr];
-    if (rd_en_reg) rd_data <= array_out_reg;
-  end
+  // Register file kinds
+  localparam KIND_128X64 = 0;
+  localparam KIND_64X64 = 1;
+  localparam KIND_32X46 = 2;
+  localparam NUM_KINDS = KIND_32X46 + 1;
+
+  function integer kind_depth;
+    input integer kind;
+    begin
+      case (kind)
+        KIND_128X64: kind_depth = 128;
+        KIND_64X64:  kind_depth = 64;
+        default:     kind_depth = 32;
+      endcase
+    end
+  endfunction
+
+  function integer kind_width;
+    input integer kind;
+    begin
+      case (kind)
+        KIND_128X64: kind_width = 64;
+        KIND_64X64:  kind_width = 64;
+        default:     kind_width = 46;
+      endcase
+    end
+  endfunction
+
+  // Footprint in square microns with the 2 um placement halo on every side
+  function integer kind_area;
+    input integer kind;
+    begin
+      case (kind)
+        KIND_128X64: kind_area = 465;
+        KIND_64X64:  kind_area = 396;
+        default:     kind_area = 210;
+      endcase
+    end
+  endfunction
+
+  // Pick the kind whose tiling takes the least area
+  function integer best_kind;
+    input integer depth;
+    input integer width;
+    integer kind;
+    integer cost;
+    integer best_cost;
+    begin
+      best_kind = 0;
+      best_cost = 0;
+      for (kind = 0; kind < NUM_KINDS; kind = kind + 1) begin
+        cost = ((depth + kind_depth(kind) - 1) / kind_depth(kind)) *
+            ((width + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
+        if (kind == 0 || cost < best_cost) begin
+          best_kind = kind;
+          best_cost = cost;
+        end
+      end
+    end
+  endfunction
+
+  generate
+    if (USE_MACRO) begin : g_macro
+
+      localparam KIND = best_kind(DEPTH, WIDTH);
+      localparam MD = kind_depth(KIND);
+      localparam MW = kind_width(KIND);
+      localparam MAW = $clog2(MD);
+      localparam ROWS = (DEPTH + MD - 1) / MD;
+      localparam COLS = (WIDTH + MW - 1) / MW;
+      localparam RW = (ROWS > 1) ? $clog2(ROWS) : 1;
+      localparam PW = MAW + RW;
+      localparam LW = COLS * MW;
+
+      wire [   PW+AW-1:0] wr_wide;
+      wire [   PW+AW-1:0] rd_wide;
+      wire [      PW-1:0] wr_pad;
+      wire [      PW-1:0] rd_pad;
+      wire [      RW-1:0] wr_row;
+      wire [      RW-1:0] rd_row;
+      wire [LW+WIDTH-1:0] data_pad;
+      wire [      LW-1:0] line_in;
+      wire [ ROWS*LW-1:0] tile_out;
+      wire [      LW-1:0] line_out;
+      reg  [      RW-1:0] row_reg;
+      reg                 rd_en_reg;
+
+      assign wr_wide  = {{PW{1'b0}}, wr_addr};
+      assign rd_wide  = {{PW{1'b0}}, rd_addr};
+      assign wr_pad   = wr_wide[PW-1:0];
+      assign rd_pad   = rd_wide[PW-1:0];
+      assign wr_row   = wr_pad[PW-1:MAW];
+      assign rd_row   = rd_pad[PW-1:MAW];
+      assign data_pad = {{LW{1'b0}}, wr_data};
+      assign line_in  = data_pad[LW-1:0];
+      assign line_out = tile_out[row_reg*LW+:LW];
+
+      // Row select and output register
+      always @(posedge clk) begin
+        rd_en_reg <= rd_en;
+        if (rd_en) row_reg <= rd_row;
+        if (rd_en_reg) rd_data <= line_out[WIDTH-1:0];
+      end
+
+      genvar r, c;
+      for (r = 0; r < ROWS; r = r + 1) begin : g_row
+        wire wen;
+        wire ren;
+        assign wen = wr_en & (wr_row == r);
+        assign ren = rd_en & (rd_row == r);
+        for (c = 0; c < COLS; c = c + 1) begin : g_col
+          wire [MW-1:0] wd;
+          wire [MW-1:0] rd;
+          assign wd = line_in[c*MW+:MW];
+          assign tile_out[(r*COLS+c)*MW+:MW] = rd;
+          if (KIND == KIND_128X64) begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (ren),
+                .wen_in   (wen),
+                .raddr_in (rd_pad[MAW-1:0]),
+                .waddr_in (wr_pad[MAW-1:0]),
+                .wdata_in (wd),
+                .wmask_in ({MW{1'b1}}),
+                .rdata_out(rd)
+            );
+          end else if (KIND == KIND_64X64) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (ren),
+                .wen_in   (wen),
+                .raddr_in (rd_pad[MAW-1:0]),
+                .waddr_in (wr_pad[MAW-1:0]),
+                .wdata_in (wd),
+                .wmask_in ({MW{1'b1}}),
+                .rdata_out(rd)
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (ren),
+                .wen_in   (wen),
+                .raddr_in (rd_pad[MAW-1:0]),
+                .waddr_in (wr_pad[MAW-1:0]),
+                .wdata_in (wd),
+                .wmask_in ({MW{1'b1}}),
+                .rdata_out(rd)
+            );
+          end
+        end
+      end
+
+    end else begin : g_model
+
+      reg [WIDTH-1:0] mem           [0:DEPTH-1];
+      reg [WIDTH-1:0] array_out_reg;
+      reg             rd_en_reg;
+
+      // Write port
+      always @(posedge clk) begin
+        if (wr_en) mem[wr_addr] <= wr_data;
+      end
+
+      // Read port, array then output register
+      always @(posedge clk) begin
+        rd_en_reg <= rd_en;
+        if (rd_en) array_out_reg <= mem[rd_addr];
+        if (rd_en_reg) rd_data <= array_out_reg;
+      end
+
+    end
+  endgenerate
 
 endmodule

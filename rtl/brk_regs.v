@@ -7,43 +7,479 @@ module brk_regs #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire [11:0]                 s_apb_paddr,
+    input  wire [                11:0] s_apb_paddr,
     input  wire                        s_apb_psel,
     input  wire                        s_apb_penable,
     input  wire                        s_apb_pwrite,
-    input  wire [31:0]                 s_apb_pwdata,
-    input  wire [3:0]                  s_apb_pstrb,
-    input  wire [2:0]                  s_apb_pprot,
-    output wire [31:0]                 s_apb_prdata,
+    input  wire [                31:0] s_apb_pwdata,
+    input  wire [                 3:0] s_apb_pstrb,
+    input  wire [                 2:0] s_apb_pprot,
+    output wire [                31:0] s_apb_prdata,
     output wire                        s_apb_pready,
     output wire                        s_apb_pslverr,
     output wire                        run,
     output wire                        run_start,
-    output wire [43:0]                 chirp_cfg,
+    output wire [                43:0] chirp_cfg,
     output wire [196+17*NUM_SLOTS-1:0] hop_cfg,
     input  wire                        cfg_load,
     input  wire                        pipeline_busy,
-    input  wire [31:0]                 hop_number,
+    input  wire [                31:0] hop_number,
     input  wire                        anchored,
-    input  wire [31:0]                 last_hop,
-    input  wire [11:0]                 err_event,
+    input  wire [                31:0] last_hop,
+    input  wire [                11:0] err_event,
     input  wire                        hop_done_event,
     input  wire                        alarm_event,
     input  wire                        candidate_event,
-    input  wire [NUM_SLOTS-1:0]        alarm_slots,
-    input  wire [26*NUM_SLOTS-1:0]     track_table,
-    input  wire [3*NUM_SLOTS-1:0]      slot_event_state,
-    input  wire [NUM_SLOTS-1:0]        slot_held,
+    input  wire [       NUM_SLOTS-1:0] alarm_slots,
+    input  wire [    26*NUM_SLOTS-1:0] track_table,
+    input  wire [     3*NUM_SLOTS-1:0] slot_event_state,
+    input  wire [       NUM_SLOTS-1:0] slot_held,
     output wire                        irq
 );
 
-  assign s_apb_prdata  = 32'd0;
-  assign s_apb_pready  = 1'b0;
-  assign s_apb_pslverr = 1'b0;
-  assign run           = 1'b0;
-  assign run_start     = 1'b0;
-  assign chirp_cfg     = {44{1'b0}};
-  assign hop_cfg       = {(196 + 17 * NUM_SLOTS) {1'b0}};
-  assign irq           = 1'b0;
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam WORD_W = 10;
+  localparam COUNT_W = 16;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  // Word addresses
+  localparam [WORD_W-1:0] W_ID = REG_ID[11:2];
+  localparam [WORD_W-1:0] W_BUILD = REG_BUILD[11:2];
+  localparam [WORD_W-1:0] W_VERSION = REG_VERSION[11:2];
+  localparam [WORD_W-1:0] W_CTRL = REG_CTRL[11:2];
+  localparam [WORD_W-1:0] W_STATUS = REG_STATUS[11:2];
+  localparam [WORD_W-1:0] W_HOP = REG_HOP[11:2];
+  localparam [WORD_W-1:0] W_LAST_HOP = REG_LAST_HOP[11:2];
+  localparam [WORD_W-1:0] W_IRQ_STATUS = REG_IRQ_STATUS[11:2];
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
+  localparam [WORD_W-1:0] W_ERR_STATUS = REG_ERR_STATUS[11:2];
+  localparam [WORD_W-1:0] W_ALARM_SLOTS = REG_ALARM_SLOTS[11:2];
+  localparam [WORD_W-1:0] W_ERR_COUNT0 = REG_ERR_COUNT0[11:2];
+  localparam [WORD_W-1:0] W_RAMP_SPACING = REG_RAMP_SPACING[11:2];
+  localparam [WORD_W-1:0] W_RAMP_TOL = REG_RAMP_TOL[11:2];
+  localparam [WORD_W-1:0] W_REANCHOR = REG_REANCHOR[11:2];
+  localparam [WORD_W-1:0] W_CLUTTER = REG_CLUTTER[11:2];
+  localparam [WORD_W-1:0] W_TRACK = REG_TRACK[11:2];
+  localparam [WORD_W-1:0] W_CFAR = REG_CFAR[11:2];
+  localparam [WORD_W-1:0] W_GATE = REG_GATE[11:2];
+  localparam [WORD_W-1:0] W_BAND = REG_BAND[11:2];
+  localparam [WORD_W-1:0] W_FLOOR = REG_FLOOR[11:2];
+  localparam [WORD_W-1:0] W_MOTION = REG_MOTION[11:2];
+  localparam [WORD_W-1:0] W_STILL = REG_STILL[11:2];
+  localparam [WORD_W-1:0] W_FALL = REG_FALL[11:2];
+  localparam [WORD_W-1:0] W_STILL_HOPS = REG_STILL_HOPS[11:2];
+  localparam [WORD_W-1:0] W_GAP_LIMIT = REG_GAP_LIMIT[11:2];
+  localparam [WORD_W-1:0] W_SLOT_CFG0 = REG_SLOT_CFG0[11:2];
+  localparam [WORD_W-1:0] W_SLOT_STATE0 = REG_SLOT_STATE0[11:2];
+
+  localparam [WORD_W-1:0] W_ERR_COUNT_END = W_ERR_COUNT0 + NUM_ERR[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_SLOT_CFG_END = W_SLOT_CFG0 + NUM_SLOTS[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_SLOT_STATE_END = W_SLOT_STATE0 + NUM_SLOTS[WORD_W-1:0];
+
+  // Reset values
+  localparam [31:0] SPACING_RESET = 120000 / NUM_TX;
+  localparam [31:0] BUILD_VALUE = {SAMPLES_PER_RAMP[15:0], NUM_SLOTS[7:0], NUM_TX[7:0]};
+  localparam [31:0] ANGLE_LOW = -(NUM_CH / 2);
+  localparam [31:0] ANGLE_HIGH = NUM_CH / 2 - 1;
+  localparam signed [3:0] ANGLE_MIN = $signed(ANGLE_LOW[3:0]);
+  localparam signed [3:0] ANGLE_MAX = $signed(ANGLE_HIGH[3:0]);
+
+  function [CHIRP_CFG_W-1:0] chirp_reset;
+    input [CC_SPACING_W-1:0] spacing;
+    begin
+      chirp_reset                               = {CHIRP_CFG_W{1'b0}};
+      chirp_reset[CC_SPACING_LSB+:CC_SPACING_W] = spacing;
+      chirp_reset[CC_TOL_LSB+:CC_TOL_W]         = 16'd64;
+      chirp_reset[CC_REANCHOR_LSB+:4]           = 4'd3;
+      chirp_reset[CC_ALPHA_LSB+:4]              = 4'd6;
+    end
+  endfunction
+
+  function [HOP_CFG_W-1:0] hop_reset;
+    input integer slots;
+    integer slot;
+    begin
+      hop_reset                       = {HOP_CFG_W{1'b0}};
+      hop_reset[HC_MAX_DET_LSB+:4]    = 4'd8;
+      hop_reset[HC_GUARD_LSB+:4]      = 4'd2;
+      hop_reset[HC_TRAIN_LSB+:4]      = 4'd8;
+      hop_reset[HC_SCALE_LSB+:8]      = 8'h60;
+      hop_reset[HC_GATE_R_LSB+:8]     = 8'd8;
+      hop_reset[HC_GATE_A_LSB+:4]     = 4'd1;
+      hop_reset[HC_BIRTH_LSB+:4]      = 4'd3;
+      hop_reset[HC_DEATH_LSB+:4]      = 4'd8;
+      hop_reset[HC_SPAN_LSB+:4]       = 4'd4;
+      hop_reset[HC_B0_LO_LSB+:8]      = 8'hF8;
+      hop_reset[HC_B0_HI_LSB+:8]      = 8'h08;
+      hop_reset[HC_B1_LO_LSB+:8]      = 8'hC0;
+      hop_reset[HC_B1_HI_LSB+:8]      = 8'hF0;
+      hop_reset[HC_FLOOR_LSB+:16]     = 16'h5000;
+      hop_reset[HC_MOT_ON_LSB+:16]    = 16'h6400;
+      hop_reset[HC_MOT_OFF_LSB+:16]   = 16'h6000;
+      hop_reset[HC_STILL_IN_LSB+:16]  = 16'h5C00;
+      hop_reset[HC_STILL_OUT_LSB+:16] = 16'h6000;
+      hop_reset[HC_SWING_LSB+:7]      = 7'd20;
+      hop_reset[HC_CAND_TO_LSB+:12]   = 12'd625;
+      hop_reset[HC_STILL_N_LSB+:12]   = 12'd3125;
+      hop_reset[HC_GAP_LIM_LSB+:8]    = 8'd16;
+      for (slot = 0; slot < slots; slot = slot + 1) begin
+        hop_reset[HC_SLOT_LSB+SLOT_CFG_W*slot+SC_SPAN_LSB+:4] = 4'd4;
+      end
+    end
+  endfunction
+
+  localparam [CHIRP_CFG_W-1:0] CHIRP_RESET = chirp_reset(SPACING_RESET[CC_SPACING_W-1:0]);
+  localparam [HOP_CFG_W-1:0] HOP_RESET = hop_reset(NUM_SLOTS);
+
+  // Byte lanes of a write
+  function [31:0] merge;
+    input [31:0] old;
+    input [31:0] data;
+    input [3:0] strb;
+    integer lane;
+    begin
+      merge = old;
+      for (lane = 0; lane < 4; lane = lane + 1) begin
+        merge[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+      end
+    end
+  endfunction
+
+  function [3:0] clamp;
+    input [3:0] value;
+    input [3:0] low;
+    input [3:0] high;
+    begin
+      if (value < low) clamp = low;
+      else if (value > high) clamp = high;
+      else clamp = value;
+    end
+  endfunction
+
+  function [3:0] clamp_angle;
+    input [3:0] value;
+    begin
+      if ($signed(value) < ANGLE_MIN) clamp_angle = ANGLE_MIN;
+      else if ($signed(value) > ANGLE_MAX) clamp_angle = ANGLE_MAX;
+      else clamp_angle = value;
+    end
+  endfunction
+
+  reg  [           31:0] rdata_reg;
+  reg                    slverr_reg;
+  reg                    enable_reg;
+  reg                    run_reg;
+  reg                    run_start_reg;
+  reg  [CHIRP_CFG_W-1:0] shadow_cc_reg;
+  reg  [  HOP_CFG_W-1:0] shadow_hc_reg;
+  reg  [CHIRP_CFG_W-1:0] active_cc_reg;
+  reg  [  HOP_CFG_W-1:0] active_hc_reg;
+  reg  [    NUM_IRQ-1:0] irq_status_reg;
+  reg  [    NUM_IRQ-1:0] irq_enable_reg;
+  reg                    irq_reg;
+  reg  [    NUM_ERR-1:0] err_status_reg;
+  wire [    COUNT_W-1:0] err_counts     [0:NUM_ERR-1];
+
+  wire [     WORD_W-1:0] word;
+  wire                   setup;
+  wire                   write;
+  reg  [           31:0] read_value;
+  reg                    mapped;
+  wire [           31:0] wdata;
+  wire [    NUM_ERR-1:0] strb_mask;
+  wire                   stop;
+  wire                   start;
+  wire [    NUM_IRQ-1:0] irq_set;
+  wire [    NUM_IRQ-1:0] irq_clear;
+  wire [    NUM_ERR-1:0] err_clear;
+  wire [           31:0] status_value;
+  wire                   unused_ok;
+
+  assign word = s_apb_paddr[11:2];
+  assign setup = s_apb_psel & ~s_apb_penable;
+  assign write = s_apb_psel & s_apb_penable & s_apb_pwrite;
+  assign wdata = merge(read_value, s_apb_pwdata, s_apb_pstrb);
+  assign strb_mask = {{4{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
+  assign unused_ok = &{1'b0, s_apb_pprot, s_apb_paddr[1:0]};
+
+  // APB response
+  assign s_apb_pready = rst_n;
+  assign s_apb_prdata = rdata_reg;
+  assign s_apb_pslverr = slverr_reg & s_apb_psel & s_apb_penable & rst_n;
+
+  // Per-slot words
+  wire [31:0] slot_cfg_words[0:NUM_SLOTS-1];
+  wire [31:0] slot_state_words[0:NUM_SLOTS-1];
+  wire [SLOT_W-1:0] slot_index;
+  wire [3:0] err_index;
+
+  // Both tables start on an aligned word, so the low address bits index them
+  assign slot_index = word[SLOT_W-1:0];
+  assign err_index  = word[3:0];
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
+      wire [SLOT_CFG_W-1:0] cfg;
+      wire [TT_W-1:0] entry;
+      assign cfg = shadow_hc_reg[HC_SLOT_LSB+SLOT_CFG_W*s+:SLOT_CFG_W];
+      assign entry = track_table[TT_W*s+:TT_W];
+      assign slot_cfg_words[s] = {
+        4'd0,
+        cfg[SC_ANGLE_LSB+:4],
+        4'd0,
+        cfg[SC_SPAN_LSB+:4],
+        cfg[SC_RANGE_LSB+:8],
+        7'd0,
+        cfg[SC_MANUAL]
+      };
+      assign slot_state_words[s] = {
+        entry[TT_SPAN_LSB+:4],
+        entry[TT_ANGLE_LSB+:4],
+        entry[TT_RANGE_LSB+:8],
+        entry[TT_GEN_LSB+:8],
+        1'b0,
+        slot_event_state[3*s+:3],
+        1'b0,
+        slot_held[s],
+        entry[TT_MANUAL],
+        entry[TT_LIVE]
+      };
+    end
+  endgenerate
+
+  // Read data and decode, registered in the setup phase
+  assign status_value = {28'd0, enable_reg & ~run_reg, anchored, pipeline_busy, run_reg};
+
+  always @* begin
+    read_value = 32'd0;
+    mapped     = 1'b1;
+    case (word)
+      W_ID: read_value = BRK_ID_VALUE;
+      W_BUILD: read_value = BUILD_VALUE;
+      W_VERSION: read_value = BRK_VERSION_VALUE;
+      W_CTRL: read_value = {31'd0, enable_reg};
+      W_STATUS: read_value = status_value;
+      W_HOP: read_value = hop_number;
+      W_LAST_HOP: read_value = last_hop;
+      W_IRQ_STATUS: read_value = {{(32 - NUM_IRQ) {1'b0}}, irq_status_reg};
+      W_IRQ_ENABLE: read_value = {{(32 - NUM_IRQ) {1'b0}}, irq_enable_reg};
+      W_ERR_STATUS: read_value = {{(32 - NUM_ERR) {1'b0}}, err_status_reg};
+      W_ALARM_SLOTS: read_value = {{(32 - NUM_SLOTS) {1'b0}}, alarm_slots};
+      W_RAMP_SPACING: read_value = {12'd0, shadow_cc_reg[CC_SPACING_LSB+:CC_SPACING_W]};
+      W_RAMP_TOL: read_value = {16'd0, shadow_cc_reg[CC_TOL_LSB+:CC_TOL_W]};
+      W_REANCHOR: read_value = {28'd0, shadow_cc_reg[CC_REANCHOR_LSB+:4]};
+      W_CLUTTER: read_value = {28'd0, shadow_cc_reg[CC_ALPHA_LSB+:4]};
+      W_TRACK: begin
+        read_value = {
+          12'd0,
+          shadow_hc_reg[HC_SPAN_LSB+:4],
+          shadow_hc_reg[HC_DEATH_LSB+:4],
+          shadow_hc_reg[HC_BIRTH_LSB+:4],
+          shadow_hc_reg[HC_MAX_DET_LSB+:4],
+          3'd0,
+          shadow_hc_reg[HC_TRACK_EN]
+        };
+      end
+      W_CFAR: begin
+        read_value = {
+          16'd0,
+          shadow_hc_reg[HC_SCALE_LSB+:8],
+          shadow_hc_reg[HC_TRAIN_LSB+:4],
+          shadow_hc_reg[HC_GUARD_LSB+:4]
+        };
+      end
+      W_GATE:
+      read_value = {20'd0, shadow_hc_reg[HC_GATE_A_LSB+:4], shadow_hc_reg[HC_GATE_R_LSB+:8]};
+      W_BAND: begin
+        read_value = {
+          shadow_hc_reg[HC_B1_HI_LSB+:8],
+          shadow_hc_reg[HC_B1_LO_LSB+:8],
+          shadow_hc_reg[HC_B0_HI_LSB+:8],
+          shadow_hc_reg[HC_B0_LO_LSB+:8]
+        };
+      end
+      W_FLOOR: read_value = {16'd0, shadow_hc_reg[HC_FLOOR_LSB+:16]};
+      W_MOTION: read_value = {shadow_hc_reg[HC_MOT_OFF_LSB+:16], shadow_hc_reg[HC_MOT_ON_LSB+:16]};
+      W_STILL:
+      read_value = {shadow_hc_reg[HC_STILL_OUT_LSB+:16], shadow_hc_reg[HC_STILL_IN_LSB+:16]};
+      W_FALL: begin
+        read_value = {
+          4'd0, shadow_hc_reg[HC_CAND_TO_LSB+:12], 9'd0, shadow_hc_reg[HC_SWING_LSB+:7]
+        };
+      end
+      W_STILL_HOPS: read_value = {20'd0, shadow_hc_reg[HC_STILL_N_LSB+:12]};
+      W_GAP_LIMIT: read_value = {24'd0, shadow_hc_reg[HC_GAP_LIM_LSB+:8]};
+      default: mapped = 1'b0;
+    endcase
+    if (word >= W_ERR_COUNT0 && word < W_ERR_COUNT_END) begin
+      mapped     = 1'b1;
+      read_value = {16'd0, err_counts[err_index]};
+    end
+    if (word >= W_SLOT_CFG0 && word < W_SLOT_CFG_END) begin
+      mapped     = 1'b1;
+      read_value = slot_cfg_words[slot_index];
+    end
+    if (word >= W_SLOT_STATE0 && word < W_SLOT_STATE_END) begin
+      mapped     = 1'b1;
+      read_value = slot_state_words[slot_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_reg  <= 32'd0;
+      slverr_reg <= 1'b0;
+    end else begin
+      rdata_reg  <= setup & ~s_apb_pwrite ? read_value : 32'd0;
+      slverr_reg <= setup & ~mapped;
+    end
+  end
+
+  // Run control
+  assign stop  = write && word == W_CTRL && s_apb_pstrb[0] && !s_apb_pwdata[0];
+  assign start = enable_reg & ~run_reg & ~pipeline_busy & ~stop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg    <= 1'b0;
+      run_reg       <= 1'b0;
+      run_start_reg <= 1'b0;
+    end else begin
+      if (write && word == W_CTRL) enable_reg <= wdata[0];
+      if (stop) run_reg <= 1'b0;
+      else if (start) run_reg <= 1'b1;
+      run_start_reg <= start;
+    end
+  end
+
+  assign run       = run_reg;
+  assign run_start = run_start_reg;
+
+  // Shadow set
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_cc_reg <= CHIRP_RESET;
+      shadow_hc_reg <= HOP_RESET;
+    end else if (write) begin
+      case (word)
+        W_RAMP_SPACING: shadow_cc_reg[CC_SPACING_LSB+:CC_SPACING_W] <= wdata[19:0];
+        W_RAMP_TOL:     shadow_cc_reg[CC_TOL_LSB+:CC_TOL_W] <= wdata[15:0];
+        W_REANCHOR:     shadow_cc_reg[CC_REANCHOR_LSB+:4] <= clamp(wdata[3:0], 4'd2, 4'd15);
+        W_CLUTTER:      shadow_cc_reg[CC_ALPHA_LSB+:4] <= clamp(wdata[3:0], 4'd4, 4'd10);
+        W_TRACK: begin
+          shadow_hc_reg[HC_TRACK_EN]       <= wdata[0];
+          shadow_hc_reg[HC_MAX_DET_LSB+:4] <= clamp(wdata[7:4], 4'd1, 4'd8);
+          shadow_hc_reg[HC_BIRTH_LSB+:4]   <= clamp(wdata[11:8], 4'd1, 4'd15);
+          shadow_hc_reg[HC_DEATH_LSB+:4]   <= clamp(wdata[15:12], 4'd1, 4'd15);
+          shadow_hc_reg[HC_SPAN_LSB+:4]    <= clamp(wdata[19:16], 4'd1, 4'd8);
+        end
+        W_CFAR: begin
+          shadow_hc_reg[HC_GUARD_LSB+:4] <= wdata[3:0];
+          shadow_hc_reg[HC_TRAIN_LSB+:4] <= clamp(wdata[7:4], 4'd1, 4'd15);
+          shadow_hc_reg[HC_SCALE_LSB+:8] <= wdata[15:8];
+        end
+        W_GATE: begin
+          shadow_hc_reg[HC_GATE_R_LSB+:8] <= wdata[7:0];
+          shadow_hc_reg[HC_GATE_A_LSB+:4] <= wdata[11:8];
+        end
+        W_BAND: begin
+          shadow_hc_reg[HC_B0_LO_LSB+:8] <= wdata[7:0];
+          shadow_hc_reg[HC_B0_HI_LSB+:8] <= wdata[15:8];
+          shadow_hc_reg[HC_B1_LO_LSB+:8] <= wdata[23:16];
+          shadow_hc_reg[HC_B1_HI_LSB+:8] <= wdata[31:24];
+        end
+        W_FLOOR:        shadow_hc_reg[HC_FLOOR_LSB+:16] <= wdata[15:0];
+        W_MOTION: begin
+          shadow_hc_reg[HC_MOT_ON_LSB+:16]  <= wdata[15:0];
+          shadow_hc_reg[HC_MOT_OFF_LSB+:16] <= wdata[31:16];
+        end
+        W_STILL: begin
+          shadow_hc_reg[HC_STILL_IN_LSB+:16]  <= wdata[15:0];
+          shadow_hc_reg[HC_STILL_OUT_LSB+:16] <= wdata[31:16];
+        end
+        W_FALL: begin
+          shadow_hc_reg[HC_SWING_LSB+:7]    <= wdata[6:0];
+          shadow_hc_reg[HC_CAND_TO_LSB+:12] <= wdata[27:16];
+        end
+        W_STILL_HOPS:   shadow_hc_reg[HC_STILL_N_LSB+:12] <= wdata[11:0];
+        W_GAP_LIMIT:    shadow_hc_reg[HC_GAP_LIM_LSB+:8] <= wdata[7:0];
+        default: begin
+          if (word >= W_SLOT_CFG0 && word < W_SLOT_CFG_END) begin
+            shadow_hc_reg[HC_SLOT_LSB+SLOT_CFG_W*slot_index+:SLOT_CFG_W] <= {
+              clamp_angle(wdata[27:24]), clamp(wdata[19:16], 4'd1, 4'd8), wdata[15:8], wdata[0]
+            };
+          end
+        end
+      endcase
+    end
+  end
+
+  // Active set, loaded from the shadow as it stood before this cycle's write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_cc_reg <= CHIRP_RESET;
+      active_hc_reg <= HOP_RESET;
+    end else if (run_start_reg || cfg_load) begin
+      active_cc_reg <= shadow_cc_reg;
+      active_hc_reg <= shadow_hc_reg;
+    end
+  end
+
+  assign chirp_cfg = active_cc_reg;
+  assign hop_cfg = active_hc_reg;
+
+  // Interrupt status and enable
+  assign irq_set[IRQ_HOP_DONE] = hop_done_event;
+  assign irq_set[IRQ_ALARM] = alarm_event;
+  assign irq_set[IRQ_CANDIDATE] = candidate_event;
+  assign irq_set[IRQ_ERROR] = |(err_event & ~(12'd1 << ERR_CLIP));
+  assign irq_clear = (write && word == W_IRQ_STATUS) ? s_apb_pwdata[NUM_IRQ-1:0] & strb_mask[NUM_IRQ-1:0] :
+      {NUM_IRQ{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {NUM_IRQ{1'b0}};
+      irq_enable_reg <= {NUM_IRQ{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      if (write && word == W_IRQ_ENABLE) irq_enable_reg <= wdata[NUM_IRQ-1:0];
+      irq_reg <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  assign irq = irq_reg & rst_n;
+
+  // Sticky errors and counters
+  assign err_clear = (write && word == W_ERR_STATUS) ? s_apb_pwdata[NUM_ERR-1:0] & strb_mask[NUM_ERR-1:0] :
+      {NUM_ERR{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_status_reg <= {NUM_ERR{1'b0}};
+    end else begin
+      err_status_reg <= (err_status_reg & ~err_clear) | err_event;
+    end
+  end
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_ERR; e = e + 1) begin : g_count
+      reg [COUNT_W-1:0] count_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg <= {COUNT_W{1'b0}};
+        end else if (err_clear[e]) begin
+          count_reg <= {{(COUNT_W - 1) {1'b0}}, err_event[e]};
+        end else if (err_event[e] && count_reg != COUNT_MAX) begin
+          count_reg <= count_reg + 1'b1;
+        end
+      end
+      assign err_counts[e] = count_reg;
+    end
+  endgenerate
 
 endmodule
