@@ -1,0 +1,1 @@
+# Bracken-RSP reference model

@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+# Column accuracy against a float64 spectrogram
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy import fft as sp_fft
+from scipy import signal
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import feat  # noqa: E402
+import stft  # noqa: E402
+from common import ModelError, signed  # noqa: E402
+
+DB_WINDOW = 40.0
+DB_TOLERANCE = 0.25
+VELOCITIES = np.arange(-64, 64)
+
+
+def read_ring(path):
+    """{(slot, sample number): (re, im, gap)} from a ring file."""
+    ring = {}
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        fields = line.split()
+        if not fields:
+            continue
+        try:
+            hop, sample = int(fields[0]), int(fields[1])
+            words = [int(w, 16) for w in fields[2:]]
+        except ValueError:
+            raise ModelError(f"{path}:{number}: cannot parse the line") from None
+        for slot, word in enumerate(words):
+            ring[(slot, 16 * hop + sample)] = (signed(word, 24), signed(word >> 24, 24), word >> 48)
+    return ring
+
+
+def read_columns(path):
+    columns = []
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        words = line.split()
+        if not words:
+            continue
+        if len(words) != 130:
+            raise ModelError(f"{path}:{number}: {len(words)} beats, expected 130")
+        beats = [int(w, 16) for w in words]
+        header = beats[1]
+        columns.append(dict(hop=beats[0], slot=header & 0xF, generation=(header >> 4) & 0xFF,
+                            live=(header >> 12) & 1, valid=(header >> 13) & 1,
+                            e=signed(header >> 16, 5), gaps=header >> 24,
+                            power=np.array(beats[2:], dtype=np.int64), line=number))
+    return columns
+
+
+def read_records(path):
+    records = {}
+    if not path.exists():
+        return None
+    for line in path.read_text().splitlines():
+        beats = [int(w, 16) for w in line.split()]
+        if len(beats) != 4:
+            raise ModelError(f"{path}: record line with {len(beats)} beats")
+        records[(beats[0] & 0xFFFFFFFF, (beats[0] >> 32) & 0xF)] = beats
+    return records
+
+
+def fill_counts(columns):
+    """Ring fill count of every column, from the generation runs of its slot."""
+    last = {}
+    fills = []
+    for column in columns:
+        key = column["slot"]
+        previous = last.get(key)
+        if previous and previous[0] == column["hop"] - 1 and previous[1] == column["generation"]:
+            fill = min(128, previous[2] + 16)
+        else:
+            fill = 16
+        last[key] = (column["hop"], column["generation"], fill)
+        fills.append(fill)
+    return fills
+
+
+def float_features(power):
+    total = power.sum()
+    centroid = float((VELOCITIES * power).sum() / total)
+    cumulative = np.cumsum(power)
+    env10 = int(VELOCITIES[np.argmax(cumulative >= 0.1 * total)])
+    env90 = int(VELOCITIES[np.argmax(cumulative >= 0.9 * total)])
+    return centroid, env10, env90
+
+
+def check_column(column, fill, ring, hann, failures, records):
+    hop, slot, e = column["hop"], column["slot"], column["e"]
+    name = f"hop {hop} slot {slot}"
+
+    # Column input from the ring
+    c = np.zeros(128, dtype=complex)
+    c_re = np.zeros(128, dtype=np.int64)
+    c_im = np.zeros(128, dtype=np.int64)
+    for j in range(128 - fill, 128):
+        key = (slot, 16 * hop - 112 + j)
+        if key not in ring:
+            raise ModelError(f"{name}: ring sample {key[1]} missing from act_ring.txt")
+        c_re[j], c_im[j] = ring[key][0], ring[key][1]
+    c = c_re + 1j * c_im
+
+    # Parseval bound on the windowed 16-bit input
+    _, (x_re, x_im) = stft.column(c_re, c_im, e)
+    e_in = int((x_re * x_re + x_im * x_im).sum())
+    lhs = abs((1 << 14) * int(column["power"].sum()) - 128 * e_in)
+    bound = 128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + (1 << 21)
+    if lhs > bound:
+        failures.append(f"{name}: Parseval error {lhs} above the bound {bound:.0f}")
+
+    # Bins within 40 dB of the peak, on full columns only
+    if fill < 128:
+        return False
+    spectrum = np.abs(sp_fft.fft(c * hann)) ** 2
+    reference = spectrum[(-VELOCITIES) % 128]
+    measured = column["power"].astype(float) * 2.0 ** (2 * e + 14)
+    peak = reference.max()
+    if peak == 0:
+        if measured.max() != 0:
+            failures.append(f"{name}: zero input but a non-zero column")
+        return True
+    checked = reference >= peak * 10 ** (-DB_WINDOW / 10)
+    with np.errstate(divide="ignore"):
+        error = np.abs(10 * np.log10(measured[checked]) - 10 * np.log10(reference[checked]))
+    if not np.all(error <= DB_TOLERANCE):
+        worst = int(VELOCITIES[checked][np.argmax(error)])
+        failures.append(f"{name}: bin v={worst} off by {error.max():.3f} dB")
+
+    # Centroid and envelopes
+    centroid, env10, env90 = float_features(reference)
+    exact = feat.features(column["power"], e, True, dict(band0=(1, 0), band1=(1, 0), floor=0))
+    if exact["total"] and column["power"].sum():
+        for label, got, want in (("centroid", exact["c16"] / 16, centroid),
+                                 ("10% envelope", exact["env10"], env10),
+                                 ("90% envelope", exact["env90"], env90)):
+            if abs(got - want) > 1:
+                failures.append(f"{name}: column {label} {got:.2f} against float64 {want:.2f}")
+
+    # Reported features of a valid column above the floor
+    if records is not None and column["valid"]:
+        beats = records.get((hop, slot))
+        if beats is None:
+            failures.append(f"{name}: no record for a streamed column")
+            return True
+        below = (beats[0] >> 49) & 1
+        if not below:
+            c16 = signed(beats[2], 12)
+            r10, r90 = signed(beats[2] >> 32, 8), signed(beats[2] >> 40, 8)
+            for label, got, want in (("record centroid", c16 / 16, centroid),
+                                     ("record 10% envelope", r10, env10),
+                                     ("record 90% envelope", r90, env90)):
+                if abs(got - want) > 1:
+                    failures.append(f"{name}: {label} {got:.2f} against float64 {want:.2f}")
+    return True
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check_accuracy.py <case_dir>")
+        return 2
+    case_dir = Path(sys.argv[1])
+    failures = []
+    try:
+        for name in ("act_ring.txt", "act_columns.txt"):
+            if not (case_dir / name).exists():
+                raise ModelError(f"{name} missing in {case_dir}")
+        ring = read_ring(case_dir / "act_ring.txt")
+        columns = read_columns(case_dir / "act_columns.txt")
+        records = read_records(case_dir / "act_records.txt")
+        if not columns:
+            raise ModelError("act_columns.txt holds no column, nothing to check")
+        hann = signal.get_window("hann", 128)
+        print(f"accuracy: {len(columns)} columns from {case_dir}", flush=True)
+        full = 0
+        for column, fill in zip(columns, fill_counts(columns)):
+            full += check_column(column, fill, ring, hann, failures, records)
+        print(f"accuracy: Parseval checked on {len(columns)} columns, spectrum and features "
+              f"on the {full} with a full ring (partly filled columns are not held to the dB target)")
+        if records is None:
+            print("accuracy: act_records.txt absent, reported features not checked")
+    except ModelError as error:
+        print(f"accuracy: FAIL: {error}")
+        return 1
+    for failure in failures:
+        print(f"accuracy: {failure}")
+    if failures:
+        print(f"accuracy: FAIL ({len(failures)} findings)")
+        return 1
+    print("accuracy: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,274 @@
+# Whole-block transaction model
+
+from collections import deque
+
+import numpy as np
+
+import event
+import feat
+import stft
+from bf import Beamformer
+from caseio import read_adc, read_apb, read_case
+from clutter import Clutter
+from common import Build, ModelError, steering
+from ingest import ingest
+from regs import IRQ_ALARM, IRQ_CANDIDATE, IRQ_HOP_DONE, RegisterFile, StatusBits
+from rfft import range_profiles
+from timeline import Timeline
+from track import FREE, LIVE, Entry, TrackSlot, track_hop
+
+
+class SlotState:
+    """Per-slot state kept across hops by the beamformer, features and events."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.fill = 0
+        self.maxima = deque([0] * 8, maxlen=8)
+        self.centroid = 0
+        self.history = [0] * 16
+        self.state = event.MONITOR
+        self.timer = 0
+        self.count = 0
+
+
+class Model:
+    def __init__(self, case_dir):
+        self.case_dir = case_dir
+        self.options = read_case(case_dir / "case.txt")
+        self.build = Build(self.options["build"])
+        self.adc = read_adc(case_dir / "adc.txt")
+        if self.adc.build != self.build.name:
+            raise ModelError(f"adc.txt is for the {self.adc.build} build, case.txt for {self.build.name}")
+        self.writes = read_apb(case_dir / "apb.txt")
+        self.hops = int(self.options["hops"])
+        if "reset_at" in self.options:
+            raise ModelError("reset under traffic (reset_at) is not modelled")
+        self.regs = RegisterFile(self.build, self.writes)
+        self.status = StatusBits()
+
+    def log(self, text):
+        print(f"model: {text}", flush=True)
+
+    def run(self):
+        build = self.build
+        budget = int(self.options["budget"]) if "budget" in self.options else None
+        latency = self.options.get("bank_free_latency")
+        self.timeline = Timeline(build, self.regs, self.adc, self.status,
+                                 None if latency is None else int(latency))
+        self.timeline.run_until(self.hops, budget, self.regs.ctrl_stop_cycle())
+        self.slots = self.timeline.resolved_slots(self.hops)
+        self.completed_hops = [h for h in range(self.hops) if h in self.timeline.t_end]
+        self.log(f"timeline resolved {len(self.slots)} ramp slots, "
+                 f"{len(self.completed_hops)} of {self.hops} hops completed")
+        self._chirp_path()
+        self._hops()
+        self._status()
+        return self
+
+    # Ingest, range FFT and clutter for every complete chirp
+    def _chirp_path(self):
+        build = self.build
+        complete = [s for s in self.slots if not s.gap]
+        self.cv = {}
+        self.hop_power = {}
+        if not complete:
+            return
+        samples = np.stack([self.adc.samples[s.first_sample:s.first_sample + build.n]
+                            for s in complete])
+        y_re_all, y_im_all = range_profiles(ingest(samples, build.n))
+        clutter = Clutter(build)
+        for index, slot in enumerate(complete):
+            shift = self.timeline.hop_set(slot.hop).clutter_shift
+            y_re, y_im = clutter.chirp(slot.tx, y_re_all[index], y_im_all[index], shift)
+            self.cv[slot.k] = (y_re, y_im)
+            power = (y_re * y_re + y_im * y_im).sum(axis=0)
+            if slot.hop in self.hop_power:
+                self.hop_power[slot.hop] += power
+            else:
+                self.hop_power[slot.hop] = power
+        self.log(f"chirp path processed {len(complete)} complete chirps")
+
+    def _sample_vectors(self, m):
+        """Channel vectors of slow-time sample m, or None for a gap sample."""
+        build = self.build
+        ks = [m * build.num_tx + t for t in range(build.num_tx)]
+        if any(k not in self.cv for k in ks):
+            return None
+        y_re = np.concatenate([self.cv[k][0] for k in ks], axis=0)
+        y_im = np.concatenate([self.cv[k][1] for k in ks], axis=0)
+        return y_re, y_im
+
+    def _initial_table(self, params):
+        table = []
+        for cfg in params["slots"]:
+            table.append(Entry(live=cfg["manual"], manual=cfg["manual"], generation=1,
+                               range_start=cfg["range_start"], span=cfg["span"],
+                               angle=cfg["angle"]))
+        return table
+
+    def _next_table(self, table, params):
+        """Swap: the table for the next hop from this hop's set and tracker result."""
+        new_table = []
+        for i, (old, cfg) in enumerate(zip(table, params["slots"])):
+            entry = old.copy()
+            if cfg["manual"]:
+                entry.live, entry.manual = 1, 1
+                entry.range_start, entry.span, entry.angle = cfg["range_start"], cfg["span"], cfg["angle"]
+                self.tracker[i] = TrackSlot()
+            else:
+                if not params["track_en"]:
+                    self.tracker[i] = TrackSlot()
+                track = self.tracker[i]
+                entry.manual = 0
+                entry.live = int(track.kind == LIVE)
+                if track.kind != FREE:
+                    entry.range_start, entry.span, entry.angle = track.range_start, track.span, track.angle
+            changed = (entry.live != old.live
+                       or (entry.live and entry.manual != old.manual)
+                       or (entry.manual and old.manual and entry.position() != old.position()))
+            if changed:
+                entry.generation = (old.generation + 1) & 0xFF
+            new_table.append(entry)
+        return new_table
+
+    def _hops(self):
+        build = self.build
+        bf = Beamformer(build)
+        steer = steering(build.channels)
+        total_samples = 16 * self.hops
+        self.ring_re = np.zeros((build.slots, total_samples), dtype=np.int64)
+        self.ring_im = np.zeros((build.slots, total_samples), dtype=np.int64)
+        self.ring_gap = np.zeros((build.slots, total_samples), dtype=np.int64)
+        self.records = []
+        self.columns = []
+        self.release = {}
+        self.ring_lines = []
+        state = [SlotState() for _ in range(build.slots)]
+        self.tracker = [TrackSlot() for _ in range(build.slots)]
+        table = None
+        params = None
+
+        for h in self.completed_hops:
+            hop_params = self.timeline.hop_set(h).per_hop()
+
+            # Swap the track table
+            if table is None:
+                table = self._initial_table(hop_params)
+                for s in state:
+                    s.clear()
+            else:
+                new_table = self._next_table(table, params)
+                for i in range(build.slots):
+                    if new_table[i].generation != table[i].generation:
+                        state[i].clear()
+                table = new_table
+            params = hop_params
+            for s in state:
+                s.maxima.append(0)
+
+            # Beamform the hop's slow-time samples
+            ms = list(range(16 * h, 16 * h + 16))
+            vectors = [self._sample_vectors(m) for m in ms]
+            good = [i for i, v in enumerate(vectors) if v is not None]
+            if good:
+                y_re = np.stack([vectors[i][0] for i in good])
+                y_im = np.stack([vectors[i][1] for i in good])
+            for i, entry in enumerate(table):
+                q_re = np.zeros(16, dtype=np.int64)
+                q_im = np.zeros(16, dtype=np.int64)
+                if good:
+                    r_part, i_part = bf.samples(y_re, y_im, entry.range_start, entry.span,
+                                                entry.angle, state[i].centroid)
+                    q_re[good], q_im[good] = r_part, i_part
+                gap = np.array([0 if v is not None else 1 for v in vectors], dtype=np.int64)
+                self.ring_re[i, ms] = q_re
+                self.ring_im[i, ms] = q_im
+                self.ring_gap[i, ms] = gap
+                state[i].fill = min(128, state[i].fill + 16)
+                state[i].maxima[-1] = int(max(np.abs(q_re).max(), np.abs(q_im).max()))
+            for offset, m in enumerate(ms):
+                self.ring_lines.append((h, offset, [(int(self.ring_gap[i, m]), int(self.ring_re[i, m]),
+                                                     int(self.ring_im[i, m]))
+                                                    for i in range(build.slots)]))
+
+            # Columns, features and events
+            clip = 0
+            for slot in self.slots:
+                if slot.hop == h and not slot.gap:
+                    clip |= slot.clip
+            release = self.timeline.t_end[h] + build.l_dec
+            self.release[h] = release
+            self.status.irq(IRQ_HOP_DONE, release)
+            hop_records = []
+            for i, entry in enumerate(table):
+                s = state[i]
+                window = np.arange(16 * h - 112, 16 * h + 16)
+                c_re = np.zeros(128, dtype=np.int64)
+                c_im = np.zeros(128, dtype=np.int64)
+                first = 128 - s.fill
+                c_re[first:] = self.ring_re[i, window[first:]]
+                c_im[first:] = self.ring_im[i, window[first:]]
+                gaps = int(self.ring_gap[i, window[first:]].sum())
+                e = stft.exponent(s.maxima)
+                power_fft, _ = stft.column(c_re, c_im, e)
+                power = stft.velocity_order(power_fft)
+                valid = int(entry.live and s.fill == 128 and gaps <= params["gap_limit"])
+                f = feat.features(power, e, valid, params)
+                alarm_entered = candidate_entered = 0
+                swing = 0
+                if valid:
+                    s.history = [f["entry"]] + s.history[:15]
+                    swing = feat.swing(s.history)
+                    s.centroid = feat.returned_centroid(f["c16"])
+                    before = s.state
+                    s.state, s.timer, s.count = event.step(s.state, s.timer, s.count,
+                                                           f["total"], swing, params)
+                    alarm_entered = int(s.state == event.ALARM and before != event.ALARM)
+                    candidate_entered = int(s.state == event.CANDIDATE and before != event.CANDIDATE)
+                if alarm_entered:
+                    self.status.irq(IRQ_ALARM, release)
+                if candidate_entered:
+                    self.status.irq(IRQ_CANDIDATE, release)
+                f["swing"] = swing
+                hop_records.append(self._record(h, i, entry, s, f, valid, e, gaps, clip,
+                                                alarm_entered, candidate_entered))
+                if entry.live:
+                    header = (i | entry.generation << 4 | entry.live << 12 | valid << 13
+                              | (e & 0x1F) << 16 | (gaps & 0xFF) << 24)
+                    self.columns.append((h, [h & 0xFFFFFFFF, header] + [int(p) for p in power]))
+            self.records.extend((h, beats) for beats in hop_records)
+
+            # Tracker for the next hop's table
+            last = vectors[-1]
+            if last is not None:
+                held = [int(s.state in event.HELD_STATES) for s in state]
+                tracked = [not cfg["manual"] for cfg in params["slots"]]
+                if params["track_en"]:
+                    track_hop(self.tracker, tracked, held, self.hop_power[h], last[0], last[1],
+                              steer, params)
+        self.log(f"hop engine produced {len(self.records)} records and {len(self.columns)} columns")
+
+    def _record(self, h, i, entry, s, f, valid, e, gaps, clip, alarm_entered, candidate_entered):
+        timer = s.timer if s.state == event.CANDIDATE else s.count if s.state == event.STILL_CHECK else 0
+        beat0 = ((h & 0xFFFFFFFF) | i << 32 | entry.generation << 36 | s.state << 44
+                 | entry.live << 47 | valid << 48 | f["below_floor"] << 49 | alarm_entered << 50
+                 | candidate_entered << 51 | 0 << 52 | entry.manual << 53
+                 | (entry.range_start & 0xFF) << 56)
+        beat1 = f["total"] | f["band0"] << 16 | f["band1"] << 32 | (e & 0x1F) << 48 | (gaps & 0xFF) << 56
+        beat2 = ((f["c16"] & 0xFFF) | f["d16"] << 16 | (f["env10"] & 0xFF) << 32
+                 | (f["env90"] & 0xFF) << 40 | f["swing"] << 48 | (entry.angle & 0xF) << 56
+                 | (entry.span & 0xF) << 60)
+        beat3 = (timer & 0xFFF) | (clip & 0xF) << 12
+        return [beat0, beat1, beat2, beat3]
+
+    def _status(self):
+        build = self.build
+        if self.completed_hops:
+            self.status_cycle = self.release[self.completed_hops[-1]] + 4 * build.slots - 1
+        else:
+            self.status_cycle = self.timeline.end_bound if self.timeline.end_bound != float("inf") else 0
+        self.err_status, self.err_counts, self.irq_status = self.status.final(
+            self.writes, self.status_cycle)

@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+# Expected outputs of a case folder
+
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from common import ModelError, hexw, pack_complex  # noqa: E402
+from model import Model  # noqa: E402
+from regs import ERR_NAMES  # noqa: E402
+
+
+def write_lines(path, lines):
+    path.write_text("".join(line + "\n" for line in lines))
+
+
+def write_outputs(model, out):
+    build = model.build
+
+    # Ramp slots
+    lines = []
+    for s in model.slots:
+        sample_gap = any(model.timeline.slots[s.k - s.tx + t].gap
+                         for t in range(build.num_tx)
+                         if (s.k - s.tx + t) in model.timeline.slots)
+        lines.append(f"{s.hop} {s.sample} {s.tx} {int(s.gap)} {s.cause} {s.clip:x} "
+                     f"{int(sample_gap)} {s.last_cycle}")
+    write_lines(out / "exp_chirps.txt", lines)
+
+    # Channel vectors and hop power
+    lines = []
+    for s in model.slots:
+        if s.k in model.cv:
+            y_re, y_im = model.cv[s.k]
+            words = [hexw(pack_complex(re, im), 12)
+                     for re_row, im_row in zip(y_re, y_im) for re, im in zip(re_row, im_row)]
+            lines.append(f"{s.hop} {s.sample} {s.tx} " + " ".join(words))
+    write_lines(out / "exp_cv.txt", lines)
+    write_lines(out / "exp_hp.txt",
+                [f"{h} " + " ".join(hexw(p, 14) for p in model.hop_power[h])
+                 for h in sorted(model.hop_power) if h in model.completed_hops])
+
+    # Ring samples
+    lines = []
+    for h, sample, values in model.ring_lines:
+        words = [hexw(gap << 48 | pack_complex(re, im), 13) for gap, re, im in values]
+        lines.append(f"{h} {sample} " + " ".join(words))
+    write_lines(out / "exp_ring.txt", lines)
+
+    # Streams, timing and status
+    write_lines(out / "exp_columns.txt",
+                [" ".join(hexw(b, 8) for b in beats) for h, beats in model.columns])
+    write_lines(out / "exp_records.txt",
+                [" ".join(hexw(b, 16) for b in beats) for h, beats in model.records])
+    write_lines(out / "exp_timing.txt",
+                [f"{h} {model.timeline.t_end[h]}" for h in model.completed_hops])
+    lines = [f"ERR_STATUS {model.err_status:08x}"]
+    lines += [f"ERR_COUNT {e} {model.err_counts[e]}" for e in range(len(ERR_NAMES))]
+    lines.append(f"IRQ_STATUS {model.irq_status:08x}")
+    write_lines(out / "exp_status.txt", lines)
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: run_model.py <case_dir>")
+        return 2
+    case_dir = Path(sys.argv[1])
+    start = time.time()
+    try:
+        model = Model(case_dir)
+        model.log(f"{case_dir.name}: {model.build.name} build, {model.hops} hops")
+        model.run()
+        write_outputs(model, case_dir)
+    except ModelError as error:
+        print(f"model: FAIL: {error}")
+        return 1
+    model.log(f"status sampled at cycle {model.status_cycle}")
+    model.log(f"wrote exp_* files in {case_dir} ({time.time() - start:.1f} s)")
+    print("model: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
