@@ -23,6 +23,11 @@ module brk_fft_twiddle #(
   localparam COEF_W = 16;
   localparam FRAC_W = 14;
   localparam PRODUCT_W = WIDTH + FRAC_W;
+  localparam HIGH_W = WIDTH / 2;
+  localparam LOW_W = WIDTH - HIGH_W;
+  localparam LOW_PROD = LOW_W + COEF_W + 1;
+  localparam HIGH_PROD = HIGH_W + FRAC_W;
+  localparam [FRAC_W+1:0] NEGATE_BOTH = 2;
   localparam STAGES = 2;
 
   // Twiddle address n3 (k1 + 2 k2) of the next point
@@ -51,64 +56,101 @@ module brk_fft_twiddle #(
       .data(rom_data)
   );
 
-  // Four real products
-  wire signed [    WIDTH-1:0] coef_re;
-  wire signed [    WIDTH-1:0] coef_im;
-  wire signed [    WIDTH-1:0] data_re;
-  wire signed [    WIDTH-1:0] data_im;
-  reg signed  [PRODUCT_W-1:0] rr_reg;
-  reg signed  [PRODUCT_W-1:0] ii_reg;
-  reg signed  [PRODUCT_W-1:0] ri_reg;
-  reg signed  [PRODUCT_W-1:0] ir_reg;
+  // Split each data part so that every multiplier is narrower than 16 x 16
+  wire signed [   COEF_W-1:0] coef_re;
+  wire signed [   COEF_W-1:0] coef_im;
+  wire signed [   COEF_W-1:0] re_low;
+  wire signed [   COEF_W-1:0] re_high;
+  wire signed [   COEF_W-1:0] im_low;
+  wire signed [   COEF_W-1:0] im_high;
+  reg signed  [ LOW_PROD-1:0] rr_low_reg;
+  reg signed  [HIGH_PROD-1:0] rr_high_reg;
+  reg signed  [ LOW_PROD-1:0] ii_low_reg;
+  reg signed  [HIGH_PROD-1:0] ii_high_reg;
+  reg signed  [ LOW_PROD-1:0] ri_low_reg;
+  reg signed  [HIGH_PROD-1:0] ri_high_reg;
+  reg signed  [ LOW_PROD-1:0] ir_low_reg;
+  reg signed  [HIGH_PROD-1:0] ir_high_reg;
 
-  assign coef_re = $signed({{(WIDTH - COEF_W) {rom_data[COEF_W-1]}}, rom_data[COEF_W-1:0]});
-  assign coef_im = $signed(
-      {{(WIDTH - COEF_W) {rom_data[2*COEF_W-1]}}, rom_data[2*COEF_W-1:COEF_W]}
-  );
-  assign data_re = $signed(in_re);
-  assign data_im = $signed(in_im);
+  assign coef_re = $signed(rom_data[COEF_W-1:0]);
+  assign coef_im = $signed(rom_data[2*COEF_W-1:COEF_W]);
+  assign re_low  = $signed({{(COEF_W - LOW_W) {1'b0}}, in_re[LOW_W-1:0]});
+  assign re_high = $signed({{(COEF_W - HIGH_W) {in_re[WIDTH-1]}}, in_re[WIDTH-1:LOW_W]});
+  assign im_low  = $signed({{(COEF_W - LOW_W) {1'b0}}, in_im[LOW_W-1:0]});
+  assign im_high = $signed({{(COEF_W - HIGH_W) {in_im[WIDTH-1]}}, in_im[WIDTH-1:LOW_W]});
 
   always @(posedge clk) begin
-    rr_reg <= data_re * coef_re;
-    ii_reg <= data_im * coef_im;
-    ri_reg <= data_re * coef_im;
-    ir_reg <= data_im * coef_re;
+    rr_low_reg  <= re_low * coef_re;
+    rr_high_reg <= re_high * coef_re;
+    ii_low_reg  <= im_low * coef_im;
+    ii_high_reg <= im_high * coef_im;
+    ri_low_reg  <= re_low * coef_im;
+    ri_high_reg <= re_high * coef_im;
+    ir_low_reg  <= im_low * coef_re;
+    ir_high_reg <= im_high * coef_re;
   end
 
-  // Add the products in two halves with the carry across a register
-  wire [  FRAC_W:0] low_re;
-  wire [  FRAC_W:0] low_im;
+  // Align the partial products to the product width
+  wire [PRODUCT_W-1:0] rr_low;
+  wire [PRODUCT_W-1:0] rr_high;
+  wire [PRODUCT_W-1:0] ii_low;
+  wire [PRODUCT_W-1:0] ii_high;
+  wire [PRODUCT_W-1:0] ri_low;
+  wire [PRODUCT_W-1:0] ri_high;
+  wire [PRODUCT_W-1:0] ir_low;
+  wire [PRODUCT_W-1:0] ir_high;
+
+  assign rr_low  = {{(PRODUCT_W - LOW_PROD) {rr_low_reg[LOW_PROD-1]}}, rr_low_reg};
+  assign ii_low  = {{(PRODUCT_W - LOW_PROD) {ii_low_reg[LOW_PROD-1]}}, ii_low_reg};
+  assign ri_low  = {{(PRODUCT_W - LOW_PROD) {ri_low_reg[LOW_PROD-1]}}, ri_low_reg};
+  assign ir_low  = {{(PRODUCT_W - LOW_PROD) {ir_low_reg[LOW_PROD-1]}}, ir_low_reg};
+  assign rr_high = {rr_high_reg, {LOW_W{1'b0}}};
+  assign ii_high = {ii_high_reg, {LOW_W{1'b0}}};
+  assign ri_high = {ri_high_reg, {LOW_W{1'b0}}};
+  assign ir_high = {ir_high_reg, {LOW_W{1'b0}}};
+
+  // Add the four terms in two halves with the carries across a register
+  wire [FRAC_W+1:0] low_re;
+  wire [FRAC_W+1:0] low_im;
   reg  [FRAC_W-1:0] rest_re_reg;
   reg  [FRAC_W-1:0] rest_im_reg;
-  reg               carry_re_reg;
-  reg               carry_im_reg;
+  reg  [       1:0] carry_re_reg;
+  reg  [       1:0] carry_im_reg;
   reg  [ WIDTH-1:0] high_re_reg;
   reg  [ WIDTH-1:0] high_im_reg;
 
-  assign low_re = {1'b0, rr_reg[FRAC_W-1:0]} + {1'b0, ~ii_reg[FRAC_W-1:0]} + {{FRAC_W{1'b0}}, 1'b1};
-  assign low_im = {1'b0, ri_reg[FRAC_W-1:0]} + {1'b0, ir_reg[FRAC_W-1:0]};
+  assign low_re = {2'b00, rr_low[FRAC_W-1:0]} + {2'b00, rr_high[FRAC_W-1:0]} +
+      {2'b00, ~ii_low[FRAC_W-1:0]} + {2'b00, ~ii_high[FRAC_W-1:0]} + NEGATE_BOTH;
+  assign low_im = {2'b00, ri_low[FRAC_W-1:0]} + {2'b00, ri_high[FRAC_W-1:0]} +
+      {2'b00, ir_low[FRAC_W-1:0]} + {2'b00, ir_high[FRAC_W-1:0]};
 
   always @(posedge clk) begin
-    rest_re_reg  <= low_re[FRAC_W-1:0];
-    rest_im_reg  <= low_im[FRAC_W-1:0];
-    carry_re_reg <= low_re[FRAC_W];
-    carry_im_reg <= low_im[FRAC_W];
-    high_re_reg  <= rr_reg[PRODUCT_W-1:FRAC_W] + ~ii_reg[PRODUCT_W-1:FRAC_W];
-    high_im_reg  <= ri_reg[PRODUCT_W-1:FRAC_W] + ir_reg[PRODUCT_W-1:FRAC_W];
+    rest_re_reg <= low_re[FRAC_W-1:0];
+    rest_im_reg <= low_im[FRAC_W-1:0];
+    carry_re_reg <= low_re[FRAC_W+1:FRAC_W];
+    carry_im_reg <= low_im[FRAC_W+1:FRAC_W];
+    high_re_reg  <= rr_low[PRODUCT_W-1:FRAC_W] + rr_high[PRODUCT_W-1:FRAC_W] +
+        ~ii_low[PRODUCT_W-1:FRAC_W] + ~ii_high[PRODUCT_W-1:FRAC_W];
+    high_im_reg  <= ri_low[PRODUCT_W-1:FRAC_W] + ri_high[PRODUCT_W-1:FRAC_W] +
+        ir_low[PRODUCT_W-1:FRAC_W] + ir_high[PRODUCT_W-1:FRAC_W];
   end
 
-  // Round to even and add the low carry
-  wire round_re;
-  wire round_im;
+  // Round to even and add the low carries
+  wire       round_re;
+  wire       round_im;
+  wire [2:0] step_re;
+  wire [2:0] step_im;
 
   assign round_re = rest_re_reg[FRAC_W-1] &
-      ((|rest_re_reg[FRAC_W-2:0]) | (high_re_reg[0] ^ carry_re_reg));
+      ((|rest_re_reg[FRAC_W-2:0]) | (high_re_reg[0] ^ carry_re_reg[0]));
   assign round_im = rest_im_reg[FRAC_W-1] &
-      ((|rest_im_reg[FRAC_W-2:0]) | (high_im_reg[0] ^ carry_im_reg));
+      ((|rest_im_reg[FRAC_W-2:0]) | (high_im_reg[0] ^ carry_im_reg[0]));
+  assign step_re = {1'b0, carry_re_reg} + {2'b00, round_re};
+  assign step_im = {1'b0, carry_im_reg} + {2'b00, round_im};
 
   always @(posedge clk) begin
-    out_re <= high_re_reg + {{(WIDTH - 2) {1'b0}}, carry_re_reg & round_re, carry_re_reg ^ round_re};
-    out_im <= high_im_reg + {{(WIDTH - 2) {1'b0}}, carry_im_reg & round_im, carry_im_reg ^ round_im};
+    out_re <= high_re_reg + {{(WIDTH - 3) {1'b0}}, step_re};
+    out_im <= high_im_reg + {{(WIDTH - 3) {1'b0}}, step_im};
   end
 
   // Tag pipeline
