@@ -164,7 +164,10 @@ def main():
     if len(sys.argv) != 2:
         print("usage: check_accuracy.py <case_dir>")
         return 2
-    case_dir = Path(sys.argv[1])
+    return main_for(Path(sys.argv[1]))
+
+
+def main_for(case_dir):
     failures = []
     try:
         for name in ("act_ring.txt", "act_columns.txt"):

@@ -89,8 +89,6 @@ class Timeline:
         elif maybe and not self.read_out_known:
             raise ModelError(f"strobe at cycle {cycle}: whether a chirp bank is free depends on the "
                              f"read-out time, which the specification does not fix")
-        elif maybe:
-            bank = maybe[0]
         else:
             self.status.error("OVERRUN", cycle)
             self._resolve(k, cycle, CAUSE_OVERRUN)

@@ -1,0 +1,10 @@
+# Reference model self-tests
+
+MODEL_GROUPS := fft parseval energy event release timeline end-to-end
+
+TESTS += $(addprefix model-,$(MODEL_GROUPS))
+
+.PHONY: $(addprefix test-model-,$(MODEL_GROUPS))
+
+$(addprefix test-model-,$(MODEL_GROUPS)): test-model-%:
+	python3 dv/model/tests/selftest.py $*

@@ -1,0 +1,475 @@
+#!/usr/bin/env python3
+# Model self-tests
+
+import math
+import random
+import sys
+import tempfile
+import time
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(HERE))
+
+import check_accuracy  # noqa: E402
+import event  # noqa: E402
+import feat  # noqa: E402
+import reference_fft  # noqa: E402
+import stft  # noqa: E402
+import stimulus  # noqa: E402
+from common import ModelError, column_window, range_window, rne, round_away, signed, twiddles  # noqa: E402
+from fft import fft_fixed  # noqa: E402
+from ingest import ingest  # noqa: E402
+from model import Model  # noqa: E402
+from rfft import range_profiles  # noqa: E402
+from run_model import write_outputs  # noqa: E402
+
+FAILURES = []
+
+
+def check(condition, text):
+    if not condition:
+        FAILURES.append(text)
+        print(f"   mismatch: {text}", flush=True)
+
+
+def step(text):
+    print(f"-- {text}", flush=True)
+
+
+# FFT recursion
+
+def test_fft():
+    rng = np.random.default_rng(7)
+
+    step("constant tables: sizes, ranges and symmetry")
+    w = range_window(512)
+    check(w[0] == 0 and w[256] == 32768 and np.all(w[1:] == w[:0:-1]), "range window shape")
+    check(np.array_equal(column_window(), range_window(128)), "column window")
+    check(round_away(2.5) == 3 and round_away(-2.5) == -3, "round half away from zero")
+    tr, ti = twiddles(8)
+    check(list(tr) == [16384, 11585, 0, -11585, -16384, -11585, 0, 11585], "twiddle cosines")
+    check(list(ti) == [0, -11585, -16384, -11585, 0, 11585, 16384, 11585], "twiddle sines")
+
+    for m in (4, 16, 64, 128, 256, 512):
+        step(f"F_{m}: vectorised recursion against the plain recursion")
+        xr = rng.integers(-32768, 32768, (4, m))
+        xi = rng.integers(-32768, 32768, (4, m))
+        yr, yi = fft_fixed(xr, xi)
+        for row in range(4):
+            ref = reference_fft.transform(list(zip(xr[row].tolist(), xi[row].tolist())), m == 512)
+            check(yr[row].tolist() == [v[0] for v in ref] and yi[row].tolist() == [v[1] for v in ref],
+                  f"F_{m} row {row} differs from the plain recursion")
+
+        step(f"F_{m}: against numpy.fft within the rounding")
+        exact = np.fft.fft(xr + 1j * xi) * (0.5 if m == 512 else 1.0)
+        error = np.abs(exact - (yr + 1j * yi))
+        stages = int(round(math.log(m, 4)))
+        limit = 2.0 * m ** 0.5 * stages + 1e-4 * np.abs(exact).max()
+        check(error.max() <= limit, f"F_{m} error {error.max():.1f} above {limit:.1f}")
+
+    step("ingest and lane separation against a float64 real FFT")
+    for n in (256, 512):
+        lanes = rng.integers(-2048, 2048, (3, n, 4))
+        re, im = range_profiles(ingest(lanes, n))
+        window = range_window(n) / 4096.0
+        scale = 0.5 if n == 512 else 1.0
+        for lane in range(4):
+            mean = np.array([rne(int(v), n.bit_length() - 1) for v in lanes[:, :, lane].sum(axis=1)])
+            centred = lanes[:, :, lane] - mean[:, None]
+            ref = np.fft.fft(centred * window, axis=1)[:, :n // 2] * scale
+            got = re[:, lane] + 1j * im[:, lane]
+            error = np.abs(got - ref).max()
+            limit = 4 * math.sqrt(n) * math.log2(n) + 2e-4 * np.abs(ref).max()
+            check(error < limit, f"N={n} lane {lane} error {error:.1f} above {limit:.1f}")
+
+
+# Parseval bound
+
+def test_parseval():
+    rng = np.random.default_rng(11)
+    step("Parseval bound on 400 random columns over every exponent")
+    worst = 0.0
+    for trial in range(400):
+        e = int(rng.integers(-15, 10))
+        kind = trial % 4
+        if kind == 0:
+            c = rng.integers(-(1 << 23), 1 << 23, (2, 128))
+        elif kind == 1:
+            amp = 2.0 ** (14 + max(e, 0))
+            t = np.arange(128)
+            phase = 2 * np.pi * rng.uniform(-0.5, 0.5) * t
+            c = np.stack([amp * np.cos(phase), amp * np.sin(phase)]).astype(np.int64)
+        elif kind == 2:
+            c = np.zeros((2, 128), dtype=np.int64)
+            c[:, rng.integers(0, 128)] = rng.integers(-(1 << 20), 1 << 20, 2)
+        else:
+            c = rng.integers(-3, 4, (2, 128))
+        limit = (1 << (15 + e)) - 1 if e > -15 else 0
+        c = np.clip(c, -limit - 1, limit) if e <= 0 else np.clip(c, -(1 << 23), (1 << 23) - 1)
+        power, (x_re, x_im) = stft.column(c[0], c[1], e)
+        check(np.all(power >= 0) and np.all(power < (1 << 32)), f"trial {trial}: P outside 32 bits")
+        e_in = int((x_re * x_re + x_im * x_im).sum())
+        lhs = abs((1 << 14) * int(power.sum()) - 128 * e_in)
+        bound = 128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + (1 << 21)
+        worst = max(worst, lhs / bound)
+        check(lhs <= bound, f"trial {trial} (e={e}): Parseval error {lhs} above {bound:.0f}")
+    print(f"   largest error as a fraction of the bound: {worst:.3f}")
+
+
+# Energy codes
+
+def test_energy():
+    rng = random.Random(5)
+    step("energy code of known values")
+    check(feat.energy_code(0, 3) == 0, "zero energy")
+    check(feat.energy_code(1, -15) == 512 * 1, "Q=1 at e=-15")
+    check(feat.energy_code(0b1011, 0) == 512 * 34 + (0b011 << 6), "mantissa zero fill")
+    check(feat.energy_code((1 << 20) + 0x1FF * (1 << 11) + 5, 2) == 512 * 55 + 0x1FF, "truncated mantissa")
+
+    step("codes never decrease with Q 2^(2e), 20000 random pairs")
+    values = []
+    for _ in range(20000):
+        e = rng.randint(-15, 9)
+        q = rng.choice([0, rng.randint(1, 1 << 10), rng.randint(1, 1 << 39)])
+        values.append((q * 4.0 ** e, q, e))
+    values.sort()
+    codes = [feat.energy_code(q, e) for _, q, e in values]
+    bad = sum(1 for a, b in zip(codes, codes[1:]) if b < a)
+    check(bad == 0, f"{bad} decreasing steps")
+    check(max(codes) < 65536, "code exceeds 16 bits")
+
+    step("codes of one Q grow by 1024 per exponent step")
+    for q in (1, 1000, 123456789):
+        check(feat.energy_code(q, 1) - feat.energy_code(q, 0) == 1024, f"Q={q}")
+
+
+# Event table
+
+PARAMS = dict(motion_on=0x6400, motion_off=0x6000, still_enter=0x5C00, still_exit=0x6000,
+              fall_swing=20, cand_timeout=625, still_hops=5)
+
+
+def test_event():
+    p = PARAMS
+    hi, mid, low = 0x7000, 0x5E00, 0x5000
+    rows = [
+        ("MONITOR stays below MOTION_ON", (event.MONITOR, 0, 0, 0x63FF, 0), (event.MONITOR, 0, 0)),
+        ("MONITOR to MOTION", (event.MONITOR, 0, 0, 0x6400, 0), (event.MOTION, 0, 0)),
+        ("MOTION to CANDIDATE on swing", (event.MOTION, 0, 0, low, 20), (event.CANDIDATE, 0, 0)),
+        ("MOTION swing wins over low energy", (event.MOTION, 0, 0, 0, 64), (event.CANDIDATE, 0, 0)),
+        ("MOTION to MONITOR", (event.MOTION, 0, 0, 0x5FFF, 19), (event.MONITOR, 0, 0)),
+        ("MOTION holds", (event.MOTION, 0, 0, 0x6000, 19), (event.MOTION, 0, 0)),
+        ("CANDIDATE to STILL_CHECK", (event.CANDIDATE, 7, 0, 0x5BFF, 0), (event.STILL_CHECK, 0, 0)),
+        ("CANDIDATE times out", (event.CANDIDATE, 624, 0, hi, 0), (event.MOTION, 0, 0)),
+        ("CANDIDATE counts", (event.CANDIDATE, 623, 0, 0x5C00, 0), (event.CANDIDATE, 624, 0)),
+        ("STILL_CHECK exits on motion", (event.STILL_CHECK, 0, 3, 0x6000, 0), (event.MOTION, 0, 0)),
+        ("STILL_CHECK to ALARM", (event.STILL_CHECK, 0, 4, low, 0), (event.ALARM, 0, 0)),
+        ("STILL_CHECK counts", (event.STILL_CHECK, 0, 3, low, 0), (event.STILL_CHECK, 0, 4)),
+        ("STILL_CHECK holds the count", (event.STILL_CHECK, 0, 3, mid, 0), (event.STILL_CHECK, 0, 3)),
+        ("ALARM stays", (event.ALARM, 0, 0, 0x63FF, 64), (event.ALARM, 0, 0)),
+        ("ALARM to MOTION", (event.ALARM, 0, 0, 0x6400, 0), (event.MOTION, 0, 0)),
+    ]
+    for name, (state, timer, count, energy, swing), expected in rows:
+        step(name)
+        got = event.step(state, timer, count, energy, swing, p)
+        check(got == expected, f"{name}: got {got}, expected {expected}")
+
+
+def test_release():
+    p = PARAMS
+    rng = random.Random(3)
+
+    step("scripted fall: motion, swing, stillness, alarm after STILL_HOPS hops")
+    state = (event.MONITOR, 0, 0)
+    trace = []
+    for energy, swing in [(0x6800, 0)] * 2 + [(0x6800, 30)] + [(0x5000, 30)] * 8:
+        state = event.step(*state, energy, swing, p)
+        trace.append(state[0])
+    check(trace[:3] == [event.MOTION, event.MOTION, event.CANDIDATE], f"fall start {trace[:3]}")
+    check(trace[3:9] == [event.STILL_CHECK] * 5 + [event.ALARM], f"stillness {trace[3:9]}")
+
+    step("slow slump: swing below FALL_SWING never alarms")
+    state = (event.MONITOR, 0, 0)
+    for hop in range(5000):
+        energy = 0x6800 if hop < 50 else 0x4000
+        state = event.step(*state, energy, min(19, hop // 10), p)
+        check(state[0] != event.ALARM, f"slump alarm at hop {hop}")
+        if state[0] == event.ALARM:
+            break
+
+    step("random sequences: every alarm follows a candidate and stillness")
+    alarms = 0
+    for trial in range(300):
+        state = (event.MONITOR, 0, 0)
+        seen_candidate = False
+        still_hops = 0
+        for hop in range(400):
+            energy = rng.choice([0x4000, 0x5B00, 0x5D00, 0x6100, 0x6800])
+            swing = rng.choice([0, 5, 19, 20, 40]) if rng.random() < 0.3 else 0
+            before = state[0]
+            state = event.step(*state, energy, swing, p)
+            if state[0] == event.CANDIDATE and before != event.CANDIDATE:
+                seen_candidate = True
+            if before == event.STILL_CHECK and energy < p["still_enter"]:
+                still_hops += 1
+            if state[0] == event.ALARM and before != event.ALARM:
+                alarms += 1
+                ok = before == event.STILL_CHECK and seen_candidate and still_hops >= p["still_hops"]
+                check(ok, f"trial {trial} hop {hop}: alarm without candidate then stillness")
+            if state[0] in (event.MONITOR, event.MOTION):
+                seen_candidate = False
+                still_hops = 0
+            if state[0] == event.CANDIDATE:
+                still_hops = 0
+    print(f"   {alarms} alarms raised, each after a candidate and stillness")
+
+
+# Timeline fault rules on hand-made files
+
+N_SMALL = 256
+SP, TOL, START = 2000, 64, 100
+
+
+def schedule(build, ramps, change=None):
+    """Regular strobes and sample sets; change(k, strobe, samples) edits one ramp."""
+    num_tx, n = stimulus.BUILD_PARAMS[build]
+    events = []
+    for k in range(ramps):
+        strobe = START + k * SP
+        entry = {"strobe": strobe, "tx": k % num_tx, "count": n, "first": strobe + 1}
+        if change:
+            change(k, entry)
+        if entry["strobe"] is not None:
+            events.append(("S", entry["strobe"], entry["tx"]))
+        zero = np.zeros(4, dtype=int)
+        for i in range(entry["count"]):
+            events.append(("D", entry["first"] + i, zero))
+    return events
+
+
+def run_case(folder, build, ramps, hops, change=None, extra=None, options=None):
+    events = schedule(build, ramps, change) + list(extra or [])
+    stimulus.write_case(folder, build, ramps, spacing=SP, tol=TOL, hops=hops, events=events,
+                        options=options)
+    model = Model(Path(folder))
+    model.run()
+    return model
+
+
+def counts(model):
+    """Error classes raised while ramps were still arriving."""
+    until = START + len(model.slots) * SP
+    names = ["MISSING", "EARLY", "WRONG_TX", "CUT_SHORT", "OVERRUN", "STRAY", "REANCHOR",
+             "PAIR_GAP", "CLIP"]
+    out = {}
+    for index, name in enumerate(names):
+        cycles = [c for c in model.status.err_events.get(index, set()) if c <= until]
+        if cycles:
+            out[name] = len(cycles)
+    return out
+
+
+def slot_view(model, k):
+    s = model.timeline.slots[k]
+    return (s.gap, s.cause, s.resolved)
+
+
+def test_timeline():
+    tmp = Path(tempfile.mkdtemp(prefix="model_timeline_"))
+    e = lambda k: START + k * SP  # noqa: E731
+
+    step("regular small-build run: every slot complete, T_end at the last sample")
+    m = run_case(tmp / "regular", "small", 32, 2)
+    check(all(not s.gap for s in m.slots), "gap in a regular run")
+    check(m.timeline.t_end == {0: e(15) + N_SMALL, 1: e(31) + N_SMALL}, f"T_end {m.timeline.t_end}")
+
+    step("missing ramp: MISSING in the cycle after the window")
+    def missing(k, entry):
+        if k == 5:
+            entry["strobe"], entry["count"] = None, 0
+    m = run_case(tmp / "missing", "small", 32, 2, missing)
+    check(slot_view(m, 5) == (True, 1, e(5) + TOL + 1), f"slot 5 {slot_view(m, 5)}")
+    check(not m.timeline.slots[6].gap, "slot 6 lost after a missing ramp")
+    check(counts(m) == {"MISSING": 1}, f"errors {counts(m)}")
+
+    step("strobe missing, samples present: each sample set is STRAY")
+    def no_strobe(k, entry):
+        if k == 5:
+            entry["strobe"] = None
+    m = run_case(tmp / "nostrobe", "small", 32, 2, no_strobe)
+    check(counts(m) == {"MISSING": 1, "STRAY": N_SMALL}, f"errors {counts(m)}")
+
+    step("early strobe outside the window: EARLY, STRAY samples, MISSING slot")
+    def early(k, entry):
+        if k == 5:
+            entry["strobe"] = e(5) - TOL - 1
+            entry["first"] = entry["strobe"] + 1
+    m = run_case(tmp / "early", "small", 32, 2, early)
+    check(counts(m) == {"EARLY": 1, "STRAY": N_SMALL, "MISSING": 1}, f"errors {counts(m)}")
+    check(slot_view(m, 5)[:2] == (True, 1) and not m.timeline.slots[6].gap, "slots 5 and 6")
+
+    step("strobe at the window edge is accepted")
+    def edge(k, entry):
+        if k == 5:
+            entry["strobe"] = e(5) + TOL
+            entry["first"] = entry["strobe"] + 1
+    m = run_case(tmp / "edge", "small", 32, 2, edge)
+    check(not m.timeline.slots[5].gap and counts(m) == {}, f"edge strobe {counts(m)}")
+    check(m.timeline.slots[5].last_cycle == e(5) + TOL + N_SMALL, "last sample of the edge ramp")
+
+    step("wrong TX index (large build): WRONG_TX gap, PAIR_GAP")
+    def wrong(k, entry):
+        if k == 5:
+            entry["tx"] = 0
+    m = run_case(tmp / "wrong", "large", 64, 2, wrong)
+    check(slot_view(m, 5) == (True, 2, e(5)), f"slot 5 {slot_view(m, 5)}")
+    check(counts(m) == {"WRONG_TX": 1, "STRAY": 512, "PAIR_GAP": 1}, f"errors {counts(m)}")
+
+    step("cut-short ramp ended by the next strobe")
+    def short(k, entry):
+        if k == 5:
+            entry["count"] = 100
+    m = run_case(tmp / "short", "small", 32, 2, short)
+    check(slot_view(m, 5) == (True, 3, e(6)), f"slot 5 {slot_view(m, 5)}")
+    check(counts(m) == {"CUT_SHORT": 1}, f"errors {counts(m)}")
+
+    step("cut-short ramp ended by the closing of the next window")
+    def short_then_missing(k, entry):
+        if k == 5:
+            entry["count"] = 100
+        if k == 6:
+            entry["strobe"], entry["count"] = None, 0
+    m = run_case(tmp / "short2", "small", 32, 2, short_then_missing)
+    check(slot_view(m, 5) == (True, 3, e(6) + TOL + 1), f"slot 5 {slot_view(m, 5)}")
+    check(slot_view(m, 6) == (True, 1, e(6) + TOL + 1), f"slot 6 {slot_view(m, 6)}")
+
+    step("sample set sharing a cycle with the strobe belongs to the earlier ramp")
+    def shared(k, entry):
+        if k == 5:
+            entry["first"] = e(6) - N_SMALL + 1
+    m = run_case(tmp / "shared", "small", 32, 2, shared)
+    check(not m.timeline.slots[5].gap and m.timeline.slots[5].last_cycle == e(6), "completing set")
+
+    step("stray sample set between ramps")
+    m = run_case(tmp / "stray", "small", 32, 2, extra=[("D", e(3) + 1000, np.zeros(4, dtype=int))])
+    check(counts(m) == {"STRAY": 1}, f"errors {counts(m)}")
+
+    step("re-anchoring (large build): front end shifted by 500 cycles from ramp 5")
+    def shifted(k, entry):
+        if k >= 5:
+            entry["strobe"] += 500
+            entry["first"] += 500
+    m = run_case(tmp / "reanchor", "large", 64, 2, shifted)
+    # Slots 5 to 7 close empty, the third stray strobe (ramp 7, TX 1) meets slot 8 (TX 0)
+    for k in (5, 6, 7):
+        check(slot_view(m, k) == (True, 1, e(k) + TOL + 1), f"slot {k} {slot_view(m, k)}")
+    check(slot_view(m, 8) == (True, 5, e(7) + 500), f"slot 8 {slot_view(m, 8)}")
+    check(not m.timeline.slots[9].gap and m.timeline.slots[9].last_cycle == e(7) + 500 + 512,
+          "slot 9 takes the re-anchoring ramp")
+    check(not m.timeline.slots[10].gap, "slot 10 follows the new anchor")
+    check(counts(m) == {"MISSING": 3, "EARLY": 3, "REANCHOR": 1, "STRAY": 1024, "PAIR_GAP": 2},
+          f"errors {counts(m)}")
+
+    step("re-anchoring needs REANCHOR agreeing strobes")
+    events = schedule("large", 64, shifted)
+    stimulus.write_case(tmp / "reanchor4", "large", 64, spacing=SP, tol=TOL, hops=2, events=events,
+                        apb=["-1 108 00000004"])
+    m = Model(tmp / "reanchor4").run()
+    check(slot_view(m, 8)[:2] == (True, 1), f"slot 8 {slot_view(m, 8)}")
+    check(slot_view(m, 9) == (True, 5, e(8) + 500), f"slot 9 {slot_view(m, 9)}")
+    check(slot_view(m, 10) == (False, 0, e(8) + 500 + 512), f"slot 10 {slot_view(m, 10)}")
+
+    step("overrun: undecided bank read-out time fails, a given one decides")
+    def dense(k, entry):
+        entry["strobe"] = START + k * 300
+        entry["first"] = entry["strobe"] + 1
+    events = schedule("small", 8, dense)
+    stimulus.write_case(tmp / "overrun", "small", 8, spacing=300, tol=20, hops=0, events=events)
+    try:
+        Model(tmp / "overrun").run()
+        check(False, "an undecidable overrun passed")
+    except ModelError as error:
+        print(f"   refused as expected: {error}")
+    stimulus.write_case(tmp / "overrun", "small", 8, spacing=300, tol=20, hops=0, events=events,
+                        options={"bank_free_latency": 500})
+    model = Model(tmp / "overrun")
+    model.hops = 1
+    model.timeline = None
+    from timeline import Timeline
+    timeline = Timeline(model.build, model.regs, model.adc, model.status, 500).run_until(1)
+    causes = [timeline.slots[k].cause for k in range(8)]
+    # Banks free 500 cycles after the last sample: ramps 2 and 5 find both busy
+    check(causes == [0, 0, 4, 0, 0, 4, 0, 0], f"overrun causes {causes}")
+
+
+# End to end
+
+def test_end_to_end():
+    tmp = Path(tempfile.mkdtemp(prefix="model_e2e_"))
+    for build, hops, slots_apb in (("small", 10, ["-1 200 00041201"]),
+                                   ("large", 20, ["-1 200 00041201", "-1 204 00041001"])):
+        step(f"{build} build, {hops} hops with manual slots")
+        num_tx = stimulus.BUILD_PARAMS[build][0]
+        folder = stimulus.write_case(tmp / build, build, 16 * num_tx * hops, spacing=2000,
+                                     apb=slots_apb)
+        start = time.time()
+        model = Model(folder).run()
+        write_outputs(model, folder)
+        took = time.time() - start
+        print(f"   model took {took:.1f} s")
+        check(took < 60, f"{build}: model too slow ({took:.1f} s)")
+        columns = (folder / "exp_columns.txt").read_text().splitlines()
+        records = (folder / "exp_records.txt").read_text().splitlines()
+        expected_columns = hops * len(slots_apb)
+        check(len(columns) == expected_columns, f"{len(columns)} columns, expected {expected_columns}")
+        check(len(records) == hops * (8 if build == "large" else 2), f"{len(records)} records")
+        check(len((folder / "exp_ring.txt").read_text().splitlines()) == 16 * hops, "ring lines")
+        for name in ("ring", "columns", "records"):
+            (folder / f"act_{name}.txt").write_text((folder / f"exp_{name}.txt").read_text())
+        step(f"{build} build: accuracy check on the model's own columns")
+        check(check_accuracy.main_for(folder) == 0, f"{build}: accuracy check failed")
+        last = [int(w, 16) for w in columns[-1].split()]
+        power = np.array(last[2:])
+        check(int(np.argmax(power)) - 64 == -5, f"{build}: peak at v={int(np.argmax(power)) - 64}")
+        record = [int(w, 16) for w in records[-len(slots_apb) * 0 - (8 if build == 'large' else 2)].split()]
+        check((record[0] >> 48) & 1 == 1, f"{build}: last hop's slot 0 column not valid")
+        check(abs(signed(record[2], 12) / 16 + 5) < 1, f"{build}: centroid {signed(record[2], 12) / 16}")
+
+
+GROUPS = {
+    "fft": test_fft,
+    "parseval": test_parseval,
+    "energy": test_energy,
+    "event": test_event,
+    "release": test_release,
+    "timeline": test_timeline,
+    "end-to-end": test_end_to_end,
+}
+
+
+def main():
+    names = sys.argv[1:] or list(GROUPS)
+    for name in names:
+        if name not in GROUPS:
+            print(f"unknown test group {name}")
+            print("FAIL")
+            return 1
+        print(f"== model self-test {name}", flush=True)
+        try:
+            GROUPS[name]()
+        except Exception as error:  # a crash is a failure, reported as such
+            FAILURES.append(f"{name}: {type(error).__name__}: {error}")
+            print(f"   crash: {type(error).__name__}: {error}")
+    if FAILURES:
+        print(f"FAIL ({len(FAILURES)} mismatches)")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
