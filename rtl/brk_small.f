@@ -21,6 +21,10 @@ rtl/brk_rfft.v
 rtl/brk_clutter_power.v
 rtl/brk_clutter.v
 rtl/brk_track.v
+rtl/brk_bf_queue.v
+rtl/brk_bf_coef.v
+rtl/brk_bf_mac.v
+rtl/brk_bf_state.v
 rtl/brk_bf.v
 rtl/brk_stft.v
 rtl/brk_feat.v

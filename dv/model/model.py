@@ -65,6 +65,7 @@ class Model:
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()
         self._hops()
+        self._drops()
         self._status()
         return self
 
@@ -250,6 +251,44 @@ class Model:
                     track_hop(self.tracker, tracked, held, self.hop_power[h], last[0], last[1],
                               steer, params)
         self.log(f"hop engine produced {len(self.records)} records and {len(self.columns)} columns")
+
+    def _stream_drops(self, items, capacity, stall_until, error):
+        """items: (hop, first entry cycle, last entry cycle, beats). Returns the kept flags."""
+        kept = []
+        occupancy = 0
+        for hop, low, high, beats in items:
+            if high < stall_until:
+                keep = occupancy + beats <= capacity
+                occupancy += beats if keep else 0
+                if not keep:
+                    self.status.error(error, high)
+            elif low >= stall_until + occupancy:
+                keep = True
+            else:
+                raise ModelError(f"hop {hop}: whether an item of {beats} beats fits the FIFO after "
+                                 f"the stall ending at cycle {stall_until} depends on timing the "
+                                 f"specification does not fix")
+            kept.append(keep)
+        return kept
+
+    def _drops(self):
+        build = self.build
+        tail = 4 * build.slots
+        for key in self.options:
+            if key.endswith("_stall_until") and key not in ("evt_stall_until", "spec_stall_until"):
+                raise ModelError(f"case option {key} is not modelled")
+        if "evt_backpressure" in self.options or "spec_backpressure" in self.options:
+            self.log("sink backpressure assumed to drain the FIFOs between hops (no drops)")
+
+        # Records enter at their release time, columns while the hop's decisions form
+        stall = int(self.options.get("evt_stall_until", -1))
+        items = [(h, self.release[h], self.release[h] + tail, 4) for h, _ in self.records]
+        kept = self._stream_drops(items, build.evt_fifo_beats, stall, "EVT_DROP")
+        self.records = [r for r, k in zip(self.records, kept) if k]
+        stall = int(self.options.get("spec_stall_until", -1))
+        items = [(h, self.timeline.t_end[h], self.release[h] + tail, 130) for h, _ in self.columns]
+        kept = self._stream_drops(items, build.spec_fifo_beats, stall, "SPEC_DROP")
+        self.columns = [c for c, k in zip(self.columns, kept) if k]
 
     def _record(self, h, i, entry, s, f, valid, e, gaps, clip, alarm_entered, candidate_entered):
         timer = s.timer if s.state == event.CANDIDATE else s.count if s.state == event.STILL_CHECK else 0

@@ -1,0 +1,155 @@
+Bracken-RSP reference model
+===========================
+
+The reference model in ``dv/model`` is a transaction-level, bit-exact Python
+model of ``brk_rsp``. It was written from the interface specification alone.
+It reads the stimulus of a case folder and writes the expected value of every
+observation point and output stream, so the testbench can compare the RTL
+against it item by item. A separate float64 check holds the spectrogram
+columns to their accuracy targets.
+
+Running the model
+-----------------
+
+A case folder holds ``adc.txt``, ``apb.txt`` and ``case.txt`` as written by the
+plant. You generate the expected files with::
+
+   python3 dv/plant/make_case.py dv/tests/cases/<name>.json build/cases/<name>
+   python3 dv/model/run_model.py build/cases/<name>
+
+The model writes its results into the same folder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``exp_chirps.txt``
+     - One line per resolved ramp slot, with gap cause, clip flags and the
+       cycle of the last sample
+   * - ``exp_cv.txt``
+     - The channel-vector words written by each complete chirp
+   * - ``exp_hp.txt``
+     - The summed power P(r) of each hop with a complete chirp
+   * - ``exp_ring.txt``
+     - The ring sample of every slot for every slow-time sample
+   * - ``exp_columns.txt``, ``exp_records.txt``
+     - The spectrogram and record streams, beat by beat
+   * - ``exp_timing.txt``
+     - T_end(h) of every completed hop
+   * - ``exp_status.txt``
+     - ``ERR_STATUS``, ``ERR_COUNT`` and ``IRQ_STATUS``
+
+The model prints its progress and ends with ``model: PASS``. It exits with a
+non-zero status and a ``model: FAIL`` line when it cannot decide an
+expected value (see Limits below), so a case that the model cannot describe
+never passes. A large-build case of 20 hops takes about 5 s
+(``make test-model-end-to-end``).
+
+``python3 dv/model/decode.py <records file>`` lists a record file with named
+fields, which helps when a record comparison fails.
+
+Accuracy check
+--------------
+
+After a simulation you check the columns against float64 with::
+
+   python3 dv/model/check_accuracy.py build/cases/<name>
+
+The check reads ``act_ring.txt`` and ``act_columns.txt`` (and
+``act_records.txt`` if present). It rebuilds each column's input from the
+ring, derives the fill count from the generation in the column headers, and
+compares the column with SciPy's periodic Hann window and a float64 DFT. It
+checks the following:
+
+* the Parseval bound of the specification on every column,
+* every bin within 40 dB of the column peak within 0.25 dB, on columns whose
+  ring is full,
+* the centroid and both envelopes within one bin of the float64 values, for
+  the column and for the record of a valid column above the floor.
+
+Columns whose ring is only partly filled (the first seven hops of a
+generation) are held to the Parseval bound only. Their windowed input is
+small by construction, and bins 40 dB below such a peak sit at the rounding
+floor of P(k).
+
+Self-tests
+----------
+
+``make test`` runs the model's own tests, each also available as
+``make test-model-<group>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - What it checks
+   * - ``fft``
+     - F_M against a plain recursive implementation (exactly) and numpy.fft
+       (within the rounding), the constant tables, ingest and lane separation
+   * - ``parseval``
+     - The Parseval bound on 400 random columns over every exponent
+   * - ``energy``
+     - Energy codes of known values and their monotonicity in Q 2^(2e)
+   * - ``event``
+     - Every row of the event table
+   * - ``release``
+     - No alarm without a candidate followed by stillness, and no alarm for a
+       slow slump
+   * - ``timeline``
+     - Missing, early, wrong-TX, cut-short and stray cases, the window edge,
+       a shared strobe and sample cycle, re-anchoring and overrun
+   * - ``end-to-end``
+     - Both builds on synthetic cases with manual slots, run time and the
+       accuracy check on the model's own columns
+
+Modelling choices
+-----------------
+
+Where the specification leaves room, the model takes the reading below. A
+test that disagrees with one of them is resolved in the specification first.
+
+* The set that fixes E(k) and the window of slot k is the active set of hop
+  floor((k - 1) / R). Stray-strobe runs use the set in force at the strobe.
+* If the first slot of a hop never opens a window (it is skipped by a
+  re-anchor), that hop's set loads in the cycle the slot is resolved or
+  accepted.
+* A WRONG_TX slot is resolved in the cycle of its strobe. A sample set in the
+  cycle in which a window closes is taken before the window closes.
+* The strobe that completes a re-anchoring run counts as EARLY as well as
+  REANCHOR. Sample sets of an OVERRUN ramp count as STRAY.
+* PAIR_GAP is raised in the cycle the pair's second ramp is resolved, CLIP in
+  the cycle of the chirp's last sample, HOP_DONE, ALARM and CANDIDATE in the
+  release cycle T_end(h) + L_DEC. ERROR is set by every error other than CLIP.
+* A slot that is not live keeps the range start, span and angle it last had.
+  At the run start every slot takes them from its ``SLOT_CFG``.
+* Detections are numbered in order of falling power, the lower bin first. A
+  new tentative slot whose hit count of 1 reaches BIRTH is live at once.
+* A record of an invalid column carries zero energies and swing, as the
+  features are neutral.
+* ``exp_status.txt`` holds the values at the last beat of the last record,
+  presented without backpressure (T_end + L_DEC + 4S - 1). The timeline keeps
+  closing empty windows after the stimulus ends, so MISSING can still advance
+  after the last ramp.
+
+Limits
+------
+
+The model covers one run from its start. It fails, rather than guessing, in
+these cases:
+
+* ``reset_at`` in ``case.txt`` (reset under traffic) and a second write of
+  ``CTRL.ENABLE`` = 1. A write of 0 stops the timeline in the next cycle.
+* An accepted strobe that finds no surely free chirp bank while a bank's
+  read-out may still run. The specification bounds the read-out only by the
+  chirp latency, so the model treats a bank as busy until 4N + 100 cycles
+  after its last sample. ``bank_free_latency <cycles>`` in ``case.txt``
+  replaces that bound with an exact figure.
+* A record or column that enters its FIFO around the end of a stalled sink
+  (``evt_stall_until``, ``spec_stall_until``). Drops while the sink is
+  stalled are modelled. Random backpressure is taken to drain both FIFOs
+  between hops, so it drops nothing.
+
+The model does not produce cycle timing beyond T_end(h), the release time and
+the status sampling cycle. It does not model the ``LATE`` bit, the register
+read values or the ``irq`` pin.

@@ -1,0 +1,205 @@
+// Bracken-RSP beamformer checker
+
+module brk_bf_checker #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         run_start,
+    input logic                         swap_req,
+    input logic                         swap_ack,
+    input logic                         stft_read_done,
+    input logic                         cen_done,
+    input logic                         cen_valid,
+    input logic                         sample_valid,
+    input logic                         sample_last,
+    input logic                         hop_valid,
+    input logic                         cv_rd_en,
+    input logic                         obs_ring_valid,
+    input logic [$clog2(NUM_SLOTS)+6:0] obs_ring_addr,
+    input logic                         ring_rd_en,
+    input logic [$clog2(NUM_SLOTS)+6:0] ring_rd_addr,
+    input logic                         sample_start,
+    input logic                         sample_running,
+    input logic                         cur_gap,
+    input logic                         queue_push,
+    input logic                         queue_full,
+    input logic                         queue_pop,
+    input logic                         queue_empty,
+    input logic [      8*NUM_SLOTS-1:0] slot_fill
+);
+
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam SAMPLE_CYCLES = NUM_SLOTS * BF_SLOT_CYCLES + 21;
+
+  // Track the protocol and the rings
+  logic              read_seen;
+  logic              cen_seen;
+  logic              hop_seen;
+  logic [  SLOT_W:0] write_count;
+  logic [       6:0] sample_index;
+  logic              index_known;
+  logic [       6:0] last_index;
+  logic              last_known;
+
+  wire  [SLOT_W-1:0] write_slot = obs_ring_addr[RING_AW-1:7];
+  wire  [       6:0] write_index = obs_ring_addr[6:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      read_seen <= 1'b0;
+      cen_seen  <= 1'b0;
+      hop_seen  <= 1'b0;
+    end else begin
+      if (hop_valid) begin
+        read_seen <= 1'b0;
+        cen_seen  <= 1'b0;
+        hop_seen  <= 1'b1;
+      end else begin
+        if (stft_read_done) read_seen <= 1'b1;
+        if (cen_done) cen_seen <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      write_count  <= '0;
+      index_known  <= 1'b0;
+      last_known   <= 1'b0;
+      sample_index <= '0;
+      last_index   <= '0;
+    end else begin
+      if (sample_valid) begin
+        write_count <= '0;
+        last_index  <= sample_index;
+        last_known  <= 1'b1;
+        index_known <= 1'b0;
+      end else if (obs_ring_valid) begin
+        write_count  <= write_count + 1'b1;
+        sample_index <= write_index;
+        index_known  <= 1'b1;
+      end
+    end
+  end
+
+  // Swap handshake
+  a_swap_held :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start) swap_req && !swap_ack |=> swap_req)
+  else $error("swap_req dropped before swap_ack");
+
+  a_swap_release :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start) swap_req && swap_ack |=> !swap_req)
+  else $error("swap_req still high after swap_ack");
+
+  a_swap_after_hop :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start) $rose(
+      swap_req
+  ) |-> hop_seen && read_seen && cen_seen)
+  else $error("swap requested before the previous hop's column read and centroids");
+
+  a_no_sample_in_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_req |-> !sample_running)
+  else $error("swap requested while a sample is in progress");
+
+  // Sample queue
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start) queue_push && queue_full |-> queue_pop)
+  else $error("slow-time sample queue overflow");
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty)
+  else $error("slow-time sample queue popped while empty");
+
+  // Fixed sample time
+  a_sample_time :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    sample_start |=> !sample_valid [* SAMPLE_CYCLES - 1] ##1 sample_valid)
+  else $error("sample time is not %0d cycles", SAMPLE_CYCLES);
+
+  a_hop_with_last_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) hop_valid |-> sample_valid && sample_last)
+  else $error("hop_valid without the hop's last sample");
+
+  // Ring invariant: every slot once per sample, in slot order, consecutive sample numbers
+  a_ring_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    obs_ring_valid |-> write_count < NUM_SLOTS && write_slot == write_count[SLOT_W-1:0])
+  else $error("ring write out of slot order");
+
+  a_ring_one_index :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    obs_ring_valid && index_known |-> write_index == sample_index)
+  else $error("ring writes of one sample at different ring indices");
+
+  a_ring_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    obs_ring_valid && !index_known |-> write_index == (last_known ? last_index + 7'd1 : 7'd0))
+  else $error("ring index does not follow the previous sample");
+
+  a_ring_all_slots :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    sample_valid |-> write_count == NUM_SLOTS)
+  else $error("sample reported with %0d of %0d ring writes", write_count, NUM_SLOTS);
+
+  a_ring_port_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(obs_ring_valid && ring_rd_en && obs_ring_addr == ring_rd_addr))
+  else $error("ring read and write of one address in one cycle");
+
+  // Channel vectors are never read for a gap sample
+  a_gap_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) cv_rd_en |-> !cur_gap)
+  else $error("channel vectors read for a gap sample");
+
+  // Centroids arrive between samples
+  a_cen_between_samples :
+  assert property (@(posedge clk) disable iff (!rst_n) cen_valid |-> !sample_running)
+  else $error("centroid received while a sample is in progress");
+
+  // Fill counts saturate at 128
+  genvar slot;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot++) begin : g_fill
+      a_fill_limit :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_fill[8*slot+:8] <= 8'd128)
+      else $error("fill count of slot %0d above 128", slot);
+    end
+  endgenerate
+
+endmodule
+
+bind brk_bf brk_bf_checker #(
+    .NUM_TX          (NUM_TX),
+    .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+    .NUM_SLOTS       (NUM_SLOTS)
+) u_bf_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run_start     (run_start),
+    .swap_req      (swap_req),
+    .swap_ack      (swap_ack),
+    .stft_read_done(stft_read_done),
+    .cen_done      (cen_done),
+    .cen_valid     (cen_valid),
+    .sample_valid  (sample_valid),
+    .sample_last   (sample_last),
+    .hop_valid     (hop_valid),
+    .cv_rd_en      (cv_rd_en),
+    .obs_ring_valid(obs_ring_valid),
+    .obs_ring_addr (obs_ring_addr),
+    .ring_rd_en    (ring_rd_en),
+    .ring_rd_addr  (ring_rd_addr),
+    .sample_start  (sample_start),
+    .sample_running(sample_running),
+    .cur_gap       (cur_gap_reg),
+    .queue_push    (sample_push),
+    .queue_full    (u_queue.full),
+    .queue_pop     (queue_pop),
+    .queue_empty   (queue_empty),
+    .slot_fill     (slot_fill)
+);
