@@ -99,6 +99,8 @@ Self-tests
    * - ``timeline``
      - Missing, early, wrong-TX, cut-short and stray cases, the window edge,
        a shared strobe and sample cycle, re-anchoring and overrun
+   * - ``tracker``
+     - CA-CFAR peaks, detection angle, birth, following, holding and death
    * - ``end-to-end``
      - Both builds on synthetic cases with manual slots, run time and the
        accuracy check on the model's own columns

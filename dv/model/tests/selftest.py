@@ -406,6 +406,66 @@ def test_timeline():
     check(causes == [0, 0, 4, 0, 0, 4, 0, 0], f"overrun causes {causes}")
 
 
+# Tracker
+
+def test_tracker():
+    import track
+    from common import steering
+    p = dict(max_det=8, guard=1, train=4, scale=0x60, gate_range=8, gate_angle=1, birth=2,
+             death=3, default_span=4)
+    bins, channels = 64, 8
+    steer = steering(channels)
+
+    def scene(peaks):
+        power = np.full(bins, 1000, dtype=np.int64)
+        y_re = np.zeros((channels, bins), dtype=np.int64)
+        y_im = np.zeros((channels, bins), dtype=np.int64)
+        for r, height, angle in peaks:
+            power[r] = height
+            power[r - 1] = power[r + 1] = height // 4
+            y_re[:, r] = steer[0][angle + channels // 2][::1]
+            y_im[:, r] = -steer[1][angle + channels // 2]
+        return power, y_re, y_im
+
+    step("CA-CFAR and peaks: strongest first, lower bin on equal power")
+    power, _, _ = scene([(30, 50000, 0), (50, 90000, 0), (10, 50000, 0)])
+    check(track.cfar_peaks(power, p) == [50, 10, 30], f"peaks {track.cfar_peaks(power, p)}")
+    flat = np.full(bins, 1000, dtype=np.int64)
+    check(track.cfar_peaks(flat, p) == [], "detection on a flat profile")
+    check(track.cfar_peaks(power, dict(p, max_det=1)) == [50], "MAX_DET limit")
+
+    step("angle of a detection: the steering row that matches")
+    for angle in (-4, -1, 0, 3):
+        power, y_re, y_im = scene([(30, 50000, angle)])
+        got = track.best_angle(y_re, y_im, 30, steer[0], steer[1])
+        check(got == angle, f"angle {angle} found as {got}")
+
+    step("birth after BIRTH hits, in detection order into the lowest free slots")
+    slots = [track.TrackSlot() for _ in range(4)]
+    tracked = [False, True, True, True]
+    held = [0] * 4
+    power, y_re, y_im = scene([(20, 50000, 0), (40, 90000, 1)])
+    track.track_hop(slots, tracked, held, power, y_re, y_im, steer, p)
+    kinds = [s.kind for s in slots]
+    check(kinds == ["free", "tentative", "tentative", "free"], f"after one hop {kinds}")
+    check((slots[1].range_start, slots[1].angle, slots[2].range_start) == (38, 1, 18),
+          "tentative positions")
+    track.track_hop(slots, tracked, held, power, y_re, y_im, steer, p)
+    check([s.kind for s in slots][1:3] == ["live", "live"], "live after BIRTH hits")
+
+    step("a moving target is followed, a held slot stays put")
+    power, y_re, y_im = scene([(22, 50000, 0), (43, 90000, 1)])
+    track.track_hop(slots, tracked, [0, 0, 1, 0], power, y_re, y_im, steer, p)
+    check(slots[1].range_start == 41 and slots[2].range_start == 18, "moves and holds")
+
+    step("coasting live slots die after DEATH misses")
+    power, y_re, y_im = scene([])
+    for hop in range(3):
+        track.track_hop(slots, tracked, held, power, y_re, y_im, steer, p)
+        expected = "free" if hop == 2 else "live"
+        check(slots[1].kind == expected, f"miss {hop + 1}: {slots[1].kind}")
+
+
 # End to end
 
 def test_end_to_end():
@@ -447,6 +507,7 @@ GROUPS = {
     "event": test_event,
     "release": test_release,
     "timeline": test_timeline,
+    "tracker": test_tracker,
     "end-to-end": test_end_to_end,
 }
 
