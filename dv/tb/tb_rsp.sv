@@ -1,0 +1,872 @@
+// Bracken-RSP top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_rsp #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+);
+
+  localparam NUM_CH      = 4 * NUM_TX;
+  localparam NUM_BINS    = SAMPLES_PER_RAMP / 2;
+  localparam BIN_W       = $clog2(NUM_BINS);
+  localparam CV_AW       = $clog2(NUM_CH) + BIN_W;
+  localparam RING_AW     = $clog2(NUM_SLOTS) + 7;
+  localparam L_DEC       = 6 * SAMPLES_PER_RAMP + 192 * NUM_SLOTS + 512;
+  localparam CHIRP_MIN   = 4 * SAMPLES_PER_RAMP;
+  localparam CHIRP_MAX   = 4 * SAMPLES_PER_RAMP + 100;
+  localparam CHIRP_GOAL  = (NUM_TX == 2) ? 2600 : 1500;
+  localparam DEC_GOAL    = (NUM_TX == 2) ? 8000 : 3200;
+  localparam QUIET       = 3000;
+  localparam HP_SETTLE   = 64;
+  localparam SHOW        = 4;
+  localparam [31:0] ID_VALUE = 32'h4252_4B52;
+
+  typedef string fields_t[$];
+
+  // Clock, reset and DUT ports
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        adc_valid = 1'b0;
+  logic [47:0] adc_data = '0;
+  logic        adc_ramp_start = 1'b0;
+  logic        adc_tx_index = 1'b0;
+  logic [11:0] paddr = '0;
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        evt_tvalid;
+  logic        evt_tready = 1'b1;
+  logic [63:0] evt_tdata;
+  logic        evt_tlast;
+  logic        spec_tvalid;
+  logic        spec_tready = 1'b1;
+  logic [31:0] spec_tdata;
+  logic        spec_tlast;
+  logic        irq;
+
+  always #1 clk = ~clk;
+
+  brk_rsp #(
+      .NUM_TX(NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS(NUM_SLOTS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_valid(adc_valid),
+      .adc_data(adc_data),
+      .adc_ramp_start(adc_ramp_start),
+      .adc_tx_index(adc_tx_index),
+      .s_apb_paddr(paddr),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(4'hF),
+      .s_apb_pprot(3'b000),
+      .s_apb_prdata(prdata),
+      .s_apb_pready(pready),
+      .s_apb_pslverr(pslverr),
+      .m_axis_evt_tvalid(evt_tvalid),
+      .m_axis_evt_tready(evt_tready),
+      .m_axis_evt_tdata(evt_tdata),
+      .m_axis_evt_tlast(evt_tlast),
+      .m_axis_spec_tvalid(spec_tvalid),
+      .m_axis_spec_tready(spec_tready),
+      .m_axis_spec_tdata(spec_tdata),
+      .m_axis_spec_tlast(spec_tlast),
+      .irq(irq)
+  );
+
+  // Cycle bookkeeping: period p follows edge p, cycle = p - origin
+  longint edge_count = 0;
+  longint origin = 64'sh3FFF_FFFF_FFFF_FFFF;
+  longint last_output = 0;
+  int     errors = 0;
+  bit     finished = 1'b0;
+
+  always @(posedge clk) edge_count <= edge_count + 1;
+
+  // Case settings
+  string  case_dir;
+  string  settings[string];
+  longint budget;
+  longint stimulus_end;
+  longint reset_at = -1;
+  longint evt_stall_until = -1;
+  longint spec_stall_until = -1;
+  int     evt_ready_pct = 100;
+  int     spec_ready_pct = 100;
+  bit     idle_x = 1'b0;
+
+  // Stimulus queues
+  longint adc_cycle[$];
+  byte    adc_kind[$];
+  logic [47:0] adc_word[$];
+  int     adc_next = 0;
+  longint apb_cycle[$];
+  logic [11:0] apb_addr[$];
+  logic [31:0] apb_data[$];
+  int     apb_next = 0;
+
+  // Expected lines by stream
+  string  exp_records[$];
+  string  exp_columns[$];
+  string  exp_ring[$];
+  string  exp_cv[$];
+  string  exp_hp[$];
+  string  exp_chirps[$];
+  string  exp_timing[$];
+  string  exp_status[$];
+  int     mismatches[string];
+  int     matched[string];
+
+  // Output files
+  int fd_records, fd_columns, fd_ring, fd_cv, fd_hp, fd_chirps, fd_timing;
+
+  // ------------------------------------------------------------------
+  // Text helpers
+
+  function automatic string trim(string text);
+    int last = text.len() - 1;
+    while (last >= 0 && (text[last] == "\n" || text[last] == "\r" || text[last] == " "))
+      last--;
+    return (last < 0) ? "" : text.substr(0, last);
+  endfunction
+
+  function automatic fields_t split(string text);
+    fields_t result;
+    string word = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == " ") begin
+        if (word.len() > 0) result.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(text[i])};
+      end
+    end
+    if (word.len() > 0) result.push_back(word);
+    return result;
+  endfunction
+
+  task automatic load_lines(string name, inout string lines[$], input bit required);
+    int    fd;
+    string line;
+    fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0) begin
+      if (required) begin
+        $display("ERROR: cannot open %s/%s", case_dir, name);
+        errors++;
+      end
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      line = trim(line);
+      if (line.len() > 0 && line[0] != "#") lines.push_back(line);
+    end
+    $fclose(fd);
+  endtask
+
+  // Compare one produced line with the head of its expected queue
+  task automatic score(input string stream, ref string expected[$], input string actual,
+                       input int fd, input int skip_field = -1);
+    fields_t want, got;
+    int shown = 0;
+    bit same;
+    $fdisplay(fd, "%s", actual);
+    last_output = edge_count;
+    if (expected.size() == 0) begin
+      mismatches[stream]++;
+      errors++;
+      if (mismatches[stream] <= SHOW)
+        $display("ERROR: %s: unexpected item at cycle %0d: %s", stream, edge_count - origin, actual);
+      return;
+    end
+    want = split(expected[0]);
+    got = split(actual);
+    same = (want.size() == got.size());
+    for (int i = 0; same && i < want.size(); i++)
+      if (i != skip_field && want[i] != got[i]) same = 1'b0;
+    if (same) begin
+      matched[stream]++;
+    end else begin
+      mismatches[stream]++;
+      errors++;
+      if (mismatches[stream] <= SHOW) begin
+        $display("ERROR: %s item %0d differs at cycle %0d (%0d fields expected, %0d seen)",
+                 stream, matched[stream] + mismatches[stream] - 1, edge_count - origin,
+                 want.size(), got.size());
+        for (int i = 0; i < want.size() && i < got.size() && shown < 8; i++)
+          if (i != skip_field && want[i] != got[i]) begin
+            $display("  field %0d: expected %s, seen %s", i, want[i], got[i]);
+            shown++;
+          end
+      end
+    end
+    void'(expected.pop_front());
+  endtask
+
+  // ------------------------------------------------------------------
+  // Case files
+
+  task automatic read_case();
+    int    fd;
+    string line, key, value;
+    fields_t words;
+    fd = $fopen({case_dir, "/case.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/case.txt", case_dir);
+    while ($fgets(line, fd) > 0) begin
+      words = split(trim(line));
+      if (words.size() >= 2) settings[words[0]] = words[1];
+    end
+    $fclose(fd);
+    budget = settings.exists("budget") ? settings["budget"].atoi() : 1000000;
+    stimulus_end = settings.exists("end") ? settings["end"].atoi() : 0;
+    if (settings.exists("reset_at")) reset_at = settings["reset_at"].atoi();
+    if (settings.exists("evt_stall_until")) evt_stall_until = settings["evt_stall_until"].atoi();
+    if (settings.exists("spec_stall_until")) spec_stall_until = settings["spec_stall_until"].atoi();
+    if (settings.exists("evt_backpressure")) evt_ready_pct = 50;
+    if (settings.exists("spec_backpressure")) spec_ready_pct = 50;
+    if (settings.exists("adc_idle")) idle_x = (settings["adc_idle"] == "x");
+    if (settings.exists("build")) begin
+      if ((settings["build"] == "small") != (NUM_TX == 1))
+        $fatal(1, "case is for the %s build", settings["build"]);
+    end
+  endtask
+
+  task automatic read_adc();
+    int     fd;
+    string  line;
+    longint cycle;
+    int     tx, count;
+    logic [11:0] lane0, lane1, lane2, lane3;
+    fd = $fopen({case_dir, "/adc.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/adc.txt", case_dir);
+    while ($fgets(line, fd) > 0) begin
+      if (line[0] == "S") begin
+        count = $sscanf(line, "S %d %d", cycle, tx);
+        adc_cycle.push_back(cycle);
+        adc_kind.push_back("S");
+        adc_word.push_back({47'd0, tx[0]});
+      end else if (line[0] == "D") begin
+        count = $sscanf(line, "D %d %h %h %h %h", cycle, lane0, lane1, lane2, lane3);
+        if (count != 5) $fatal(1, "bad ADC line: %s", line);
+        adc_cycle.push_back(cycle);
+        adc_kind.push_back("D");
+        adc_word.push_back({lane3, lane2, lane1, lane0});
+      end else if (line[0] == "E") begin
+        count = $sscanf(line, "E %d", cycle);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic read_apb(inout longint pre_cycle[$], inout logic [11:0] pre_addr[$],
+                          inout logic [31:0] pre_data[$]);
+    int     fd, count;
+    string  line;
+    longint cycle;
+    logic [11:0] addr;
+    logic [31:0] data;
+    fd = $fopen({case_dir, "/apb.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/apb.txt", case_dir);
+    while ($fgets(line, fd) > 0) begin
+      count = $sscanf(line, "%d %h %h", cycle, addr, data);
+      if (count != 3) continue;
+      if (cycle < 0) begin
+        pre_cycle.push_back(cycle);
+        pre_addr.push_back(addr);
+        pre_data.push_back(data);
+      end else begin
+        apb_cycle.push_back(cycle);
+        apb_addr.push_back(addr);
+        apb_data.push_back(data);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ------------------------------------------------------------------
+  // APB accesses outside the timed run
+
+  task automatic apb_access(input logic [11:0] addr, input logic write,
+                            input logic [31:0] data, output logic [31:0] rdata);
+    paddr   <= addr;
+    pwrite  <= write;
+    pwdata  <= data;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      $display("ERROR: APB %s at %03h: pready %b pslverr %b", write ? "write" : "read",
+               addr, pready, pslverr);
+      errors++;
+    end
+    rdata   = prdata;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    apb_access(addr, 1'b1, data, unused);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    apb_access(addr, 1'b0, 32'd0, data);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Timed drive of one cycle, called right after the edge that starts it
+
+  logic [2:0] post_reset_step = 3'd0;
+
+  function automatic bit ready_now(longint cycle, longint stall_until, int percent);
+    if (cycle < stall_until) return 1'b0;
+    if (percent >= 100) return 1'b1;
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  task automatic drive_cycle(longint cycle);
+    // Idle lanes between sample sets
+    adc_valid      <= 1'b0;
+    adc_ramp_start <= 1'b0;
+    adc_data       <= idle_x ? 48'hx : {$urandom, $urandom};
+
+    // Apply the ADC lines of this cycle
+    while (adc_next < adc_cycle.size() && adc_cycle[adc_next] <= cycle) begin
+      if (adc_cycle[adc_next] < cycle) begin
+        $display("ERROR: ADC line for cycle %0d out of order", adc_cycle[adc_next]);
+        errors++;
+      end else if (adc_kind[adc_next] == "S") begin
+        adc_ramp_start <= 1'b1;
+        adc_tx_index   <= adc_word[adc_next][0];
+      end else begin
+        adc_valid <= 1'b1;
+        adc_data  <= adc_word[adc_next];
+      end
+      adc_next++;
+    end
+
+    // Finish a timed write whose access phase just ended
+    if (apb_next < apb_cycle.size() && apb_cycle[apb_next] == cycle - 1) begin
+      if ((pready !== 1'b1 || pslverr !== 1'b0) && (reset_at < 0 || cycle - 1 < reset_at)) begin
+        $display("ERROR: timed write to %03h at cycle %0d: pready %b pslverr %b",
+                 apb_addr[apb_next], cycle - 1, pready, pslverr);
+        errors++;
+      end
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      apb_next++;
+    end
+
+    // Start or continue the next timed write
+    if (apb_next < apb_cycle.size()) begin
+      if (apb_cycle[apb_next] == cycle + 1) begin
+        paddr   <= apb_addr[apb_next];
+        pwdata  <= apb_data[apb_next];
+        pwrite  <= 1'b1;
+        psel    <= 1'b1;
+        penable <= 1'b0;
+      end else if (apb_cycle[apb_next] == cycle) begin
+        penable <= 1'b1;
+      end else if (apb_cycle[apb_next] < cycle) begin
+        $display("ERROR: timed write at cycle %0d missed", apb_cycle[apb_next]);
+        errors++;
+        apb_next++;
+      end
+    end
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    if (reset_at >= 0) begin
+      if (cycle == reset_at) begin
+        rst_n <= 1'b0;
+        $display("tb: reset asserted at cycle %0d", cycle);
+      end else if (cycle == reset_at + 8) begin
+        rst_n   <= 1'b1;
+        paddr   <= 12'h000;
+        pwrite  <= 1'b0;
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        post_reset_step <= 3'd1;
+      end else if (post_reset_step == 3'd1) begin
+        penable <= 1'b1;
+        post_reset_step <= 3'd2;
+      end else if (post_reset_step == 3'd2) begin
+        if (pready !== 1'b1 || prdata !== ID_VALUE) begin
+          $display("ERROR: read of ID in the first cycle after reset: pready %b data %08h",
+                   pready, prdata);
+          errors++;
+        end else begin
+          $display("tb: ID read right after reset returned %08h", prdata);
+        end
+        psel    <= 1'b0;
+        penable <= 1'b0;
+        post_reset_step <= 3'd0;
+      end
+    end
+
+    // Sink readiness
+    evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct);
+    spec_tready <= ready_now(cycle, spec_stall_until, spec_ready_pct);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Record sink and decision latency
+
+  logic [63:0] record_beats[4];
+  int          record_beat = 0;
+  bit          record_presented = 1'b0;
+  bit          evt_valid_before = 1'b0;
+  longint      record_hop = -1;
+  bit          record_hop_seen = 1'b0;
+  longint      dec_min = 64'sh3FFF_FFFF_FFFF_FFFF;
+  longint      dec_max = -1;
+  int          dec_exact = 0;
+
+  task automatic check_release(longint hop, longint presented, bit fifo_empty);
+    fields_t words;
+    longint  t_end, target;
+    bit      found = 1'b0;
+    while (exp_timing.size() > 0 && !found) begin
+      words = split(exp_timing.pop_front());
+      if (words[0].atoi() == hop) begin
+        found = 1'b1;
+        t_end = words[1].atoi();
+      end
+    end
+    if (!found) begin
+      $display("ERROR: records of hop %0d at cycle %0d have no expected hop end", hop, presented);
+      errors++;
+      return;
+    end
+    target = t_end + L_DEC;
+    $fdisplay(fd_timing, "%0d %0d", hop, presented - L_DEC);
+    if (presented - t_end < dec_min) dec_min = presented - t_end;
+    if (presented - t_end > dec_max) dec_max = presented - t_end;
+    if (fifo_empty) begin
+      dec_exact++;
+      if (presented != target) begin
+        $display("ERROR: hop %0d records presented at cycle %0d, expected T_end %0d + L_DEC %0d = %0d",
+                 hop, presented, t_end, L_DEC, target);
+        errors++;
+      end
+    end else if (presented < target) begin
+      $display("ERROR: hop %0d records presented at cycle %0d, before %0d", hop, presented, target);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    longint cycle;
+    string  line;
+    cycle = edge_count - origin;
+    if (!rst_n) begin
+      record_beat = 0;
+      record_presented = 1'b0;
+      evt_valid_before = 1'b0;
+    end else begin
+      // Note the cycle in which a hop's first record beat is presented
+      if (evt_tvalid && record_beat == 0 && !record_presented) begin
+        record_presented = 1'b1;
+        if (!record_hop_seen || evt_tdata[31:0] != record_hop[31:0]) begin
+          record_hop = evt_tdata[31:0];
+          record_hop_seen = 1'b1;
+          check_release(record_hop, cycle, !evt_valid_before);
+        end
+      end
+      if (evt_tvalid && evt_tready) begin
+        record_beats[record_beat] = evt_tdata;
+        if (record_beat == 3) begin
+          line = $sformatf("%016h %016h %016h %016h", record_beats[0], record_beats[1],
+                           record_beats[2], record_beats[3]);
+          score("records", exp_records, line, fd_records);
+          record_beat = 0;
+          record_presented = 1'b0;
+        end else begin
+          record_beat++;
+        end
+      end
+      evt_valid_before = evt_tvalid;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Column sink
+
+  logic [31:0] column_beats[130];
+  int          column_beat = 0;
+
+  always @(posedge clk) begin
+    string line;
+    if (!rst_n) begin
+      column_beat = 0;
+    end else if (spec_tvalid && spec_tready) begin
+      column_beats[column_beat] = spec_tdata;
+      if (column_beat == 129) begin
+        line = "";
+        for (int i = 0; i < 130; i++)
+          line = {line, (i == 0) ? "" : " ", $sformatf("%08h", column_beats[i])};
+        score("columns", exp_columns, line, fd_columns);
+        column_beat = 0;
+      end else begin
+        column_beat++;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Chirp path: channel vectors, descriptors, hop power, chirp latency
+
+  logic [47:0] cv_value[NUM_CH * NUM_BINS];
+  bit          cv_written[NUM_CH * NUM_BINS];
+  int          cv_writes = 0;
+  longint      cv_last_cycle = -1;
+  logic [55:0] hp_value[2][NUM_BINS];
+  longint      chirp_latency = -1;
+  bit          hp_open = 1'b0;
+  longint      hp_hop = 0;
+  int          hp_complete = 0;
+  longint      hp_snapshot_at = -1;
+  logic [55:0] hp_snapshot[NUM_BINS];
+
+  task automatic emit_hop_power();
+    string line;
+    if (hp_open && hp_complete > 0) begin
+      line = $sformatf("%0d", hp_hop);
+      for (int r = 0; r < NUM_BINS; r++) line = {line, $sformatf(" %014h", hp_snapshot[r])};
+      score("hop power", exp_hp, line, fd_hp);
+    end
+    hp_open = 1'b0;
+    hp_complete = 0;
+  endtask
+
+  task automatic chirp_done(logic [51:0] desc, longint cycle);
+    fields_t want;
+    longint  hop, expected_last, latency;
+    int      sample, tx, gap, cause, sample_gap, first, last;
+    logic [3:0] clip;
+    string   line;
+    hop = desc[31:0];
+    sample = desc[35:32];
+    tx = desc[36];
+    gap = desc[37];
+    cause = desc[40:38];
+    clip = desc[44:41];
+    first = desc[49];
+    last = desc[50];
+    sample_gap = desc[51];
+
+    // Descriptor flags against its own slot
+    if (first != (sample == 0 && tx == 0) || last != (sample == 15 && tx == NUM_TX - 1)) begin
+      $display("ERROR: chirp descriptor hop %0d sample %0d tx %0d has first %0d last %0d",
+               hop, sample, tx, first, last);
+      errors++;
+    end
+
+    // Hop power of the previous hop is final once a new hop shows up
+    if (hp_open && hop != hp_hop) emit_hop_power();
+    if (!hp_open) begin
+      hp_open = 1'b1;
+      hp_hop = hop;
+    end
+
+    if (gap) begin
+      if (cv_writes != 0) begin
+        $display("ERROR: gap slot of hop %0d sample %0d wrote %0d channel-vector words",
+                 hop, sample, cv_writes);
+        errors++;
+      end
+      line = $sformatf("%0d %0d %0d 1 %0d %1h %0d -1", hop, sample, tx, cause, clip, sample_gap);
+    end else begin
+      hp_complete++;
+      hp_snapshot_at = cycle + HP_SETTLE;
+      line = "";
+      if (cv_last_cycle != cycle - 1) begin
+        $display("ERROR: chirp_done of hop %0d sample %0d at cycle %0d, last obs_cv write at %0d",
+                 hop, sample, cycle, cv_last_cycle);
+        errors++;
+      end
+
+      // Measure the chirp latency from the expected last sample set
+      if (exp_chirps.size() > 0) begin
+        want = split(exp_chirps[0]);
+        expected_last = want[7].atoi();
+        if (expected_last >= 0) begin
+          latency = cv_last_cycle - expected_last;
+          if (chirp_latency < 0) begin
+            chirp_latency = latency;
+            $display("tb: chirp latency %0d cycles (window %0d to %0d, target %0d)",
+                     latency, CHIRP_MIN, CHIRP_MAX, CHIRP_GOAL);
+            if (latency < CHIRP_MIN || latency > CHIRP_MAX || latency > CHIRP_GOAL) begin
+              $display("ERROR: chirp latency %0d outside %0d to %0d", latency, CHIRP_MIN, CHIRP_MAX);
+              errors++;
+            end
+          end else if (latency != chirp_latency) begin
+            $display("ERROR: chirp latency %0d at hop %0d sample %0d, first chirp had %0d",
+                     latency, hop, sample, chirp_latency);
+            errors++;
+          end
+        end
+      end
+
+      // Report the last sample set implied by the first chirp's latency
+      line = $sformatf("%0d %0d %0d 0 %0d %1h %0d %0d", hop, sample, tx, cause, clip,
+                       sample_gap, (chirp_latency >= 0) ? cv_last_cycle - chirp_latency : -1);
+
+      // Channel vectors of this TX
+      begin
+        string cv_line;
+        cv_line = $sformatf("%0d %0d %0d", hop, sample, tx);
+        for (int a = 4 * tx * NUM_BINS; a < (4 * tx + 4) * NUM_BINS; a++)
+          cv_line = {cv_line, cv_written[a] ? $sformatf(" %012h", cv_value[a]) : " ------------"};
+        score("channel vectors", exp_cv, cv_line, fd_cv);
+      end
+    end
+
+    // The sample-gap flag is defined on the last ramp of a sample only
+    score("chirps", exp_chirps, line, fd_chirps, (tx == NUM_TX - 1) ? -1 : 6);
+    for (int a = 0; a < NUM_CH * NUM_BINS; a++) cv_written[a] = 1'b0;
+    cv_writes = 0;
+  endtask
+
+  always @(posedge clk) begin
+    longint cycle;
+    cycle = edge_count - origin;
+    if (rst_n) begin
+      if (tb_rsp.dut.chirp_done_valid) chirp_done(tb_rsp.dut.chirp_done_desc, cycle);
+      if (tb_rsp.dut.obs_cv_valid) begin
+        cv_value[tb_rsp.dut.obs_cv_addr] = tb_rsp.dut.obs_cv_data;
+        cv_written[tb_rsp.dut.obs_cv_addr] = 1'b1;
+        cv_writes++;
+        cv_last_cycle = cycle;
+      end
+      if (tb_rsp.dut.obs_hp_valid)
+        hp_value[tb_rsp.dut.obs_hp_bank][tb_rsp.dut.obs_hp_addr] = tb_rsp.dut.obs_hp_data;
+      if (hp_snapshot_at == cycle) begin
+        for (int r = 0; r < NUM_BINS; r++) hp_snapshot[r] = hp_value[hp_hop % 2][r];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Ring writes, grouped by slow-time sample
+
+  logic [48:0] ring_value[NUM_SLOTS];
+  bit          ring_seen[NUM_SLOTS];
+  int          ring_count = 0;
+  int          ring_index = -1;
+  longint      ring_number = 0;
+
+  always @(posedge clk) begin
+    int     slot, index;
+    longint number;
+    fields_t want;
+    string  line;
+    if (!rst_n) begin
+      ring_count = 0;
+      for (int s = 0; s < NUM_SLOTS; s++) ring_seen[s] = 1'b0;
+    end else if (tb_rsp.dut.obs_ring_valid) begin
+      slot = tb_rsp.dut.obs_ring_addr >> 7;
+      index = tb_rsp.dut.obs_ring_addr & 7'h7F;
+      if (ring_count > 0 && index != ring_index) begin
+        $display("ERROR: ring write at index %0d while sample %0d has %0d of %0d slots",
+                 index, ring_index, ring_count, NUM_SLOTS);
+        errors++;
+      end
+      ring_index = index;
+      ring_value[slot] = tb_rsp.dut.obs_ring_data;
+      if (!ring_seen[slot]) ring_count++;
+      ring_seen[slot] = 1'b1;
+      if (ring_count == NUM_SLOTS) begin
+        // Label the sample with the expected number when the ring index agrees
+        number = index;
+        if (exp_ring.size() > 0) begin
+          want = split(exp_ring[0]);
+          if (((16 * want[0].atoi() + want[1].atoi()) % 128) == index)
+            number = 16 * want[0].atoi() + want[1].atoi();
+        end
+        line = $sformatf("%0d %0d", number / 16, number % 16);
+        for (int s = 0; s < NUM_SLOTS; s++) line = {line, $sformatf(" %013h", ring_value[s])};
+        score("ring", exp_ring, line, fd_ring);
+        ring_count = 0;
+        for (int s = 0; s < NUM_SLOTS; s++) ring_seen[s] = 1'b0;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Final status against the model
+
+  task automatic check_status();
+    fields_t     words;
+    logic [31:0] value, irq_enable;
+    logic [31:0] want;
+    int          index;
+    if (exp_status.size() == 0) begin
+      $display("ERROR: no expected status");
+      errors++;
+    end
+    foreach (exp_status[i]) begin
+      words = split(exp_status[i]);
+      if (words[0] == "ERR_STATUS") begin
+        apb_read(12'h028, value);
+        want = words[1].atohex();
+        $display("tb: ERR_STATUS %08h (expected %08h)", value, want);
+      end else if (words[0] == "ERR_COUNT") begin
+        index = words[1].atoi();
+        apb_read(12'h040 + 4 * index, value);
+        want = words[2].atoi();
+      end else if (words[0] == "IRQ_STATUS") begin
+        apb_read(12'h020, value);
+        want = words[1].atohex();
+        apb_read(12'h024, irq_enable);
+        @(posedge clk);
+        if (irq !== |(value & irq_enable & 32'hF)) begin
+          $display("ERROR: irq %b with IRQ_STATUS %08h and IRQ_ENABLE %08h", irq, value, irq_enable);
+          errors++;
+        end
+        $display("tb: IRQ_STATUS %08h (expected %08h)", value, want);
+      end else begin
+        $display("ERROR: unknown status line: %s", exp_status[i]);
+        errors++;
+        continue;
+      end
+      if (value !== want) begin
+        $display("ERROR: %s read %08h, expected %08h", exp_status[i], value, want);
+        errors++;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Main sequence
+
+  function automatic int pending();
+    return exp_records.size() + exp_columns.size() + exp_ring.size() + exp_cv.size() +
+           exp_hp.size() + exp_chirps.size();
+  endfunction
+
+  task automatic open_outputs();
+    fd_records = $fopen({case_dir, "/act_records.txt"}, "w");
+    fd_columns = $fopen({case_dir, "/act_columns.txt"}, "w");
+    fd_ring    = $fopen({case_dir, "/act_ring.txt"}, "w");
+    fd_cv      = $fopen({case_dir, "/act_cv.txt"}, "w");
+    fd_hp      = $fopen({case_dir, "/act_hp.txt"}, "w");
+    fd_chirps  = $fopen({case_dir, "/act_chirps.txt"}, "w");
+    fd_timing  = $fopen({case_dir, "/act_timing.txt"}, "w");
+  endtask
+
+  initial begin
+    longint      pre_cycle[$];
+    logic [11:0] pre_addr[$];
+    logic [31:0] pre_data[$];
+    logic [31:0] value;
+    longint      cycle;
+    int          polls;
+    string       streams[$];
+
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR given");
+    $display("tb: case %s, build %0d TX, %0d samples, %0d slots", case_dir, NUM_TX,
+             SAMPLES_PER_RAMP, NUM_SLOTS);
+    read_case();
+    read_adc();
+    read_apb(pre_cycle, pre_addr, pre_data);
+    load_lines("exp_records.txt", exp_records, 1'b1);
+    load_lines("exp_columns.txt", exp_columns, 1'b1);
+    load_lines("exp_ring.txt", exp_ring, 1'b1);
+    load_lines("exp_cv.txt", exp_cv, 1'b1);
+    load_lines("exp_hp.txt", exp_hp, 1'b1);
+    load_lines("exp_chirps.txt", exp_chirps, 1'b1);
+    load_lines("exp_timing.txt", exp_timing, 1'b1);
+    load_lines("exp_status.txt", exp_status, 1'b1);
+    open_outputs();
+    $display("tb: %0d ADC lines, %0d timed writes, expecting %0d records, %0d columns, %0d ring samples, %0d chirps",
+             adc_cycle.size(), apb_cycle.size(), exp_records.size(), exp_columns.size(),
+             exp_ring.size(), exp_chirps.size());
+
+    // Reset, then the writes before the run
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    apb_read(12'h000, value);
+    if (value !== ID_VALUE) begin
+      $display("ERROR: ID reads %08h", value);
+      errors++;
+    end
+    foreach (pre_addr[i]) apb_write(pre_addr[i], pre_data[i]);
+
+    // Start the run and wait for RUNNING
+    apb_write(12'h010, 32'd1);
+    polls = 0;
+    do begin
+      apb_read(12'h014, value);
+      polls++;
+    end while (!value[0] && polls < 1000);
+    if (!value[0]) $fatal(1, "STATUS.RUNNING never rose");
+    origin = edge_count + 2;
+    $display("tb: run started after %0d status reads", polls);
+    drive_cycle(-1);
+
+    // Drive the case cycle by cycle
+    forever begin
+      @(posedge clk);
+      cycle = edge_count + 1 - origin;
+      drive_cycle(cycle);
+      if (cycle % 100000 == 0) $display("tb: cycle %0d, %0d items outstanding", cycle, pending());
+      if (cycle > stimulus_end && pending() == 0 && edge_count - last_output > QUIET) break;
+      if (cycle > budget) begin
+        $display("ERROR: watchdog: cycle budget %0d spent with %0d items outstanding", budget, pending());
+        errors++;
+        break;
+      end
+    end
+
+    // Read the status and summarize
+    adc_valid <= 1'b0;
+    adc_ramp_start <= 1'b0;
+    @(posedge clk);
+    check_status();
+    streams = '{"records", "columns", "ring", "channel vectors", "hop power", "chirps"};
+    foreach (streams[i])
+      $display("tb: %-16s %0d matched, %0d mismatched", streams[i],
+               matched.exists(streams[i]) ? matched[streams[i]] : 0,
+               mismatches.exists(streams[i]) ? mismatches[streams[i]] : 0);
+    if (pending() > 0) begin
+      errors++;
+      $display("ERROR: missing records %0d, columns %0d, ring %0d, cv %0d, hop power %0d, chirps %0d",
+               exp_records.size(), exp_columns.size(), exp_ring.size(), exp_cv.size(),
+               exp_hp.size(), exp_chirps.size());
+    end
+    if (dec_max >= 0)
+      $display("tb: decision latency %0d to %0d cycles (L_DEC %0d, target %0d), %0d hops checked exactly",
+               dec_min, dec_max, L_DEC, DEC_GOAL, dec_exact);
+    if (chirp_latency >= 0)
+      $display("tb: chirp latency %0d cycles (target %0d)", chirp_latency, CHIRP_GOAL);
+    $fclose(fd_records);
+    $fclose(fd_columns);
+    $fclose(fd_ring);
+    $fclose(fd_cv);
+    $fclose(fd_hp);
+    $fclose(fd_chirps);
+    $fclose(fd_timing);
+    finished = 1'b1;
+    if (errors > 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+  // Flush the hop power of the last hop before the summary
+  always @(posedge clk) begin
+    if (edge_count - origin == stimulus_end + 2 * L_DEC && hp_open) emit_hop_power();
+  end
+
+endmodule

@@ -1,0 +1,36 @@
+# Top-level tests: plant, model, simulation, accuracy
+
+TB_FILES  := dv/tb/brk_rsp_sva.sv dv/tb/tb_rsp.sv
+CASE_ROOT := $(BUILD_DIR)/cases
+
+TOP_SMALL := small_static small_walk small_fall_forward small_fall_side small_sit \
+             small_bend small_slump small_close_fall small_faults small_reanchor \
+             small_thresholds small_slot_move small_backpressure small_stall \
+             small_enable small_reset
+TOP_LARGE := large_eight_slots large_pair_gap
+
+# Run one case end to end: $(1) case name, $(2) build
+define TOP_TEST
+TESTS += top-$(subst _,-,$(1))
+.PHONY: test-top-$(subst _,-,$(1))
+test-top-$(subst _,-,$(1)):
+	@echo "== top-$(subst _,-,$(1)): plant"
+	python3 dv/plant/make_case.py dv/tests/cases/$(1).json $(CASE_ROOT)/$(1)
+	@echo "== top-$(subst _,-,$(1)): model"
+	python3 dv/model/run_model.py $(CASE_ROOT)/$(1)
+	@echo "== top-$(subst _,-,$(1)): simulation, seed $(SEED)"
+	$(SIM) -f rtl/brk_$(2).f $(TB_FILES) --top tb_rsp --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_rsp) +case=$(CASE_ROOT)/$(1)
+	@echo "== top-$(subst _,-,$(1)): accuracy"
+	@if [ -s $(CASE_ROOT)/$(1)/exp_columns.txt ]; then python3 dv/model/check_accuracy.py $(CASE_ROOT)/$(1); else echo "no columns expected"; fi
+	@echo "PASS top-$(subst _,-,$(1))"
+endef
+
+$(foreach case,$(TOP_SMALL),$(eval $(call TOP_TEST,$(case),small)))
+$(foreach case,$(TOP_LARGE),$(eval $(call TOP_TEST,$(case),large)))
+
+# Build the testbench with line and branch coverage (not part of make test)
+.PHONY: tb-coverage-small tb-coverage-large
+tb-coverage-%:
+	@echo "== coverage build of the $* testbench"
+	verilator --binary --timing --assert --coverage --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_rsp -f rtl/brk_$*.f $(TB_FILES) --Mdir $(BUILD_DIR)/coverage/$* -j 0
