@@ -42,7 +42,7 @@ the same schedule, so back-to-back chirps need no gap between them.
    * - 14
      - Hop-power write and ``obs_hp`` strobe
 
-The last channel-vector write of a chirp comes 6 cycles after its last
+The last channel-vector write of a chirp comes 5 cycles after its last
 ``prof_*`` point. This is the clutter filter's share of K_CLUT.
 
 Each background address is read once per chirp and written 6 cycles later,

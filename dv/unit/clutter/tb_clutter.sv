@@ -304,12 +304,12 @@ module tb_clutter #(
       while ((desc_sent - chirps_done) >= MAX_OUTSTANDING ||
              (!slots[k].gap && (chirps_admitted - chirps_started) >= MAX_ADMITTED) ||
              (!slots[k].gap && bank_reading[slots[k].desc[0]]))
-      @(posedge clk);
-      repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 200)) @(posedge clk);
-      desc_valid <= 1'b1;
-      desc_data  <= slots[k].desc;
-      @(posedge clk);
-      desc_valid <= 1'b0;
+      @(negedge clk);
+      repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 200)) @(negedge clk);
+      desc_valid = 1'b1;
+      desc_data  = slots[k].desc;
+      @(negedge clk);
+      desc_valid = 1'b0;
       desc_sent++;
       if (slots[k].gap && complete_dones < chirps_admitted) gaps_behind++;
       if (!slots[k].gap) begin
@@ -324,14 +324,14 @@ module tb_clutter #(
       int k, tx, hop, shift;
       bit seed, fresh;
       logic [51:0] desc;
-      while (admitted_slot.size() == 0) @(posedge clk);
+      while (admitted_slot.size() == 0) @(negedge clk);
       k = admitted_slot.pop_front();
       desc = slots[k].desc;
       tx = NUM_TX == 2 ? int'(desc[DESC_TX]) : 0;
       hop = int'(desc[31:0]);
       shift = int'(desc[DESC_ALPHA_LSB+:4]);
       // Leave the data back to back with the previous chirp about a third of the time
-      if ($urandom_range(0, 2) != 0) repeat ($urandom_range(1, 40)) @(posedge clk);
+      if ($urandom_range(0, 2) != 0) repeat ($urandom_range(1, 40)) @(negedge clk);
       model_chirp_start(tx, hop, seed, fresh);
       chirps_started++;
       for (int frame = 0; frame < 2; frame++) begin
@@ -339,22 +339,22 @@ module tb_clutter #(
           for (int lane = 0; lane < 2; lane++) begin
             logic [47:0] x;
             x = {draw_part(slots[k].style), draw_part(slots[k].style)};
-            prof_valid <= 1'b1;
-            prof_data  <= x;
-            prof_bin   <= BIN_W'(bin);
-            prof_lane  <= lane[0];
-            prof_frame <= frame[0];
-            prof_first <= (bin == 0) && (lane == 0);
-            prof_last  <= (bin == B - 1) && (lane == 1);
+            prof_valid = 1'b1;
+            prof_data = x;
+            prof_bin = BIN_W'(bin);
+            prof_lane = lane[0];
+            prof_frame = frame[0];
+            prof_first = (bin == 0) && (lane == 0);
+            prof_last = (bin == B - 1) && (lane == 1);
             model_point(tx, shift, seed, fresh, hop, frame, lane, bin, x);
             if (frame == 1 && bin == B - 1 && lane == 1) chirp_end_cycle.push_back(cycle);
-            @(posedge clk);
+            @(negedge clk);
           end
         end
       end
-      prof_valid <= 1'b0;
-      prof_first <= 1'b0;
-      prof_last  <= 1'b0;
+      prof_valid = 1'b0;
+      prof_first = 1'b0;
+      prof_last  = 1'b0;
     end
   endtask
 
@@ -371,7 +371,7 @@ module tb_clutter #(
   // Monitors
   int last_hop_end_cycle = -1000;
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (rst_n && obs_cv_valid) begin
       cv_write_t expected;
       expected = '0;
@@ -443,7 +443,7 @@ module tb_clutter #(
   // Hop done, then read the finished bank back through the tracker's port
   hp_done_t hp_done_seen[$];
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (rst_n && hp_done_valid) begin
       hp_done_t expected;
       if (hp_done_expect.size() == 0) begin
@@ -469,7 +469,7 @@ module tb_clutter #(
     forever begin
       hp_done_t done;
       int hop;
-      while (hp_done_seen.size() == 0) @(posedge clk);
+      while (hp_done_seen.size() == 0) @(negedge clk);
       done = hp_done_seen.pop_front();
       hop  = int'(done.hop);
       if (!hop_power.exists(hop)) continue;
@@ -477,17 +477,17 @@ module tb_clutter #(
       fork
         begin
           for (int bin = 0; bin < B; bin++) begin
-            hp_rd_en   <= 1'b1;
-            hp_rd_bank <= done.hop[0];
-            hp_rd_addr <= BIN_W'(bin);
-            @(posedge clk);
+            hp_rd_en   = 1'b1;
+            hp_rd_bank = done.hop[0];
+            hp_rd_addr = BIN_W'(bin);
+            @(negedge clk);
           end
-          hp_rd_en <= 1'b0;
+          hp_rd_en = 1'b0;
         end
         begin
-          repeat (2) @(posedge clk);
+          repeat (2) @(negedge clk);
           for (int bin = 0; bin < B; bin++) begin
-            @(posedge clk);
+            if (bin > 0) @(negedge clk);
             if (hp_rd_data !== 56'(hop_power[hop][bin]))
               fail($sformatf(
                    "hop %0d power read of bin %0d: %h, expected %h",
@@ -510,20 +510,18 @@ module tb_clutter #(
     for (int a = 0; a < C * B; a++) begin
       bit use_track;
       use_track = $urandom_range(0, 1);
-      bf_cv_rd_en    <= !use_track;
-      trk_cv_rd_en   <= use_track;
-      bf_cv_rd_addr  <= CV_AW'(a);
-      trk_cv_rd_addr <= CV_AW'(C * B - 1 - a);
+      bf_cv_rd_en    = !use_track;
+      trk_cv_rd_en   = use_track;
+      bf_cv_rd_addr  = CV_AW'(a);
+      trk_cv_rd_addr = CV_AW'(C * B - 1 - a);
       addr_q.push_back(use_track ? CV_AW'(C * B - 1 - a) : CV_AW'(a));
-      @(posedge clk);
-      bf_cv_rd_en  <= 1'b0;
-      trk_cv_rd_en <= 1'b0;
-      if (addr_q.size() == 3) check_cv_read(addr_q.pop_front());
+      @(negedge clk);
+      bf_cv_rd_en  = 1'b0;
+      trk_cv_rd_en = 1'b0;
+      if (addr_q.size() == 2) check_cv_read(addr_q.pop_front());
     end
-    repeat (2) begin
-      @(posedge clk);
-      check_cv_read(addr_q.pop_front());
-    end
+    @(negedge clk);
+    check_cv_read(addr_q.pop_front());
   endtask
 
   task automatic check_cv_read(input logic [CV_AW-1:0] addr);
@@ -538,11 +536,11 @@ module tb_clutter #(
   endtask
 
   task automatic start_run();
-    @(posedge clk);
-    run_start <= 1'b1;
-    @(posedge clk);
-    run_start <= 1'b0;
-    seeded   = '{default: 1'b0};
+    @(negedge clk);
+    run_start = 1'b1;
+    @(negedge clk);
+    run_start = 1'b0;
+    seeded = '{default: 1'b0};
     hop_seen = 1'b0;
     hop_power.delete();
   endtask
@@ -551,7 +549,7 @@ module tb_clutter #(
     int quiet;
     quiet = 0;
     while (quiet < 40) begin
-      @(posedge clk);
+      @(negedge clk);
       quiet = (busy || hp_done_seen.size() != 0 || bank_reading[0] || bank_reading[1]) ? 0 :
           quiet + 1;
     end
@@ -561,9 +559,9 @@ module tb_clutter #(
   initial begin
     int run_first;
     $display("tb_clutter: NUM_TX=%0d N=%0d", NUM_TX, N);
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
     if (busy !== 1'b0) fail("busy after reset");
 
     fork
