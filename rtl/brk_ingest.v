@@ -8,50 +8,233 @@ module brk_ingest #(
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        adc_valid,
-    input  wire [47:0]                 adc_data,
+    input  wire [                47:0] adc_data,
     input  wire                        adc_ramp_start,
     input  wire                        adc_tx_index,
     input  wire                        run,
     input  wire                        run_start,
-    input  wire [43:0]                 chirp_cfg,
+    input  wire [                43:0] chirp_cfg,
     input  wire [196+17*NUM_SLOTS-1:0] hop_cfg,
     output wire                        cfg_load,
-    output wire [31:0]                 hop_number,
+    output wire [                31:0] hop_number,
     output wire                        anchored,
     output wire                        rd_valid,
-    output wire [31:0]                 rd_data,
+    output wire [                31:0] rd_data,
     output wire                        rd_first,
     output wire                        rd_frame,
     output wire                        rd_last,
     output wire                        desc_valid,
-    output wire [51:0]                 desc_data,
+    output wire [                51:0] desc_data,
     output wire                        hop_evt_valid,
     output wire                        hop_evt_start,
-    output wire [31:0]                 hop_evt_hop,
+    output wire [                31:0] hop_evt_hop,
     output wire                        hop_evt_last_gap,
     output wire [196+17*NUM_SLOTS-1:0] hop_evt_cfg,
     input  wire                        cv_release,
-    input  wire [1:0]                  hp_bank_busy,
-    output wire [8:0]                  ingest_err,
+    input  wire [                 1:0] hp_bank_busy,
+    output wire [                 8:0] ingest_err,
     output wire                        busy
 );
 
-  assign cfg_load         = 1'b0;
-  assign hop_number       = 32'd0;
-  assign anchored         = 1'b0;
-  assign rd_valid         = 1'b0;
-  assign rd_data          = 32'd0;
-  assign rd_first         = 1'b0;
-  assign rd_frame         = 1'b0;
-  assign rd_last          = 1'b0;
-  assign desc_valid       = 1'b0;
-  assign desc_data        = 52'd0;
-  assign hop_evt_valid    = 1'b0;
-  assign hop_evt_start    = 1'b0;
-  assign hop_evt_hop      = 32'd0;
-  assign hop_evt_last_gap = 1'b0;
-  assign hop_evt_cfg      = {(196 + 17 * NUM_SLOTS) {1'b0}};
-  assign ingest_err       = 9'd0;
-  assign busy             = 1'b0;
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam SUM_W = ADC_W + LOG2_N;
+
+  // Timeline to acquisition and descriptors
+  wire               acq_write;
+  wire               acq_write_bank;
+  wire [ LOG2_N-1:0] acq_write_addr;
+  wire               acq_write_first;
+  wire               acq_write_last;
+  wire               acq_start;
+  wire               acq_start_bank;
+  wire               acq_abort;
+  wire               acq_abort_bank;
+  wire [        7:0] bank_alpha;
+  wire [        3:0] rec_valid;
+  wire               rec_chirp;
+  wire               rec_bank;
+  wire [       11:0] rec_cause;
+  wire               hop_end;
+  wire [  HOP_W-1:0] hop_end_hop;
+  wire               hop_end_last_gap;
+  wire               load_parity;
+  wire [        7:0] timeline_err;
+  wire [        1:0] bank_busy;
+  wire               congested;
+  wire               desc_pending;
+
+  // Banks and read-out
+  wire [8*SUM_W-1:0] bank_sum;
+  wire [        7:0] bank_clip;
+  wire               clip_event;
+  wire               rd_start;
+  wire               rd_start_bank;
+  wire               ram_rd_en;
+  wire               ram_rd_bank;
+  wire [ LOG2_N-1:0] ram_rd_addr;
+  wire [4*ADC_W-1:0] ram_rd_data;
+  wire               rd_active;
+  wire               rd_release;
+  wire               rd_busy;
+
+  brk_ingest_timeline #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) u_timeline (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adc_valid       (adc_valid),
+      .adc_ramp_start  (adc_ramp_start),
+      .adc_tx_index    (adc_tx_index),
+      .run             (run),
+      .run_start       (run_start),
+      .chirp_cfg       (chirp_cfg),
+      .bank_busy       (bank_busy),
+      .congested       (congested),
+      .acq_write       (acq_write),
+      .acq_write_bank  (acq_write_bank),
+      .acq_write_addr  (acq_write_addr),
+      .acq_write_first (acq_write_first),
+      .acq_write_last  (acq_write_last),
+      .acq_start       (acq_start),
+      .acq_start_bank  (acq_start_bank),
+      .acq_abort       (acq_abort),
+      .acq_abort_bank  (acq_abort_bank),
+      .bank_alpha      (bank_alpha),
+      .rec_valid       (rec_valid),
+      .rec_chirp       (rec_chirp),
+      .rec_bank        (rec_bank),
+      .rec_cause       (rec_cause),
+      .hop_end         (hop_end),
+      .hop_end_hop     (hop_end_hop),
+      .hop_end_last_gap(hop_end_last_gap),
+      .cfg_load        (cfg_load),
+      .load_parity     (load_parity),
+      .hop_number      (hop_number),
+      .anchored        (anchored),
+      .timeline_err    (timeline_err)
+  );
+
+  brk_ingest_acq #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) u_acq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (acq_write),
+      .write_bank (acq_write_bank),
+      .write_addr (acq_write_addr),
+      .write_first(acq_write_first),
+      .write_last (acq_write_last),
+      .adc_data   (adc_data),
+      .rd_en      (ram_rd_en),
+      .rd_bank    (ram_rd_bank),
+      .rd_addr    (ram_rd_addr),
+      .rd_data    (ram_rd_data),
+      .bank_sum   (bank_sum),
+      .bank_clip  (bank_clip),
+      .clip_event (clip_event)
+  );
+
+  brk_ingest_desc #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) u_desc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .run_start     (run_start),
+      .rec_valid     (rec_valid),
+      .rec_chirp     (rec_chirp),
+      .rec_bank      (rec_bank),
+      .rec_cause     (rec_cause),
+      .alpha_now     (chirp_cfg[CC_ALPHA_LSB+:4]),
+      .bank_alpha    (bank_alpha),
+      .bank_clip     (bank_clip),
+      .acq_start     (acq_start),
+      .acq_start_bank(acq_start_bank),
+      .acq_abort     (acq_abort),
+      .acq_abort_bank(acq_abort_bank),
+      .rd_active     (rd_active),
+      .rd_bank       (ram_rd_bank),
+      .rd_release    (rd_release),
+      .cv_release    (cv_release),
+      .hp_bank_busy  (hp_bank_busy),
+      .desc_valid    (desc_valid),
+      .desc_data     (desc_data),
+      .rd_start      (rd_start),
+      .rd_start_bank (rd_start_bank),
+      .bank_busy     (bank_busy),
+      .congested     (congested),
+      .pending       (desc_pending)
+  );
+
+  brk_ingest_readout #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) u_readout (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (rd_start),
+      .start_bank  (rd_start_bank),
+      .bank_sum    (bank_sum),
+      .ram_rd_en   (ram_rd_en),
+      .ram_rd_bank (ram_rd_bank),
+      .ram_rd_addr (ram_rd_addr),
+      .ram_rd_data (ram_rd_data),
+      .rd_valid    (rd_valid),
+      .rd_data     (rd_data),
+      .rd_first    (rd_first),
+      .rd_frame    (rd_frame),
+      .rd_last     (rd_last),
+      .active      (rd_active),
+      .release_bank(rd_release),
+      .busy        (rd_busy)
+  );
+
+  // Per-hop sets, the run-start set for hop 0 and each load after it
+  reg                 start_evt_reg;
+  reg                 load_capture_reg;
+  reg                 load_parity_reg;
+  reg [HOP_CFG_W-1:0] hop_set_reg      [0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_evt_reg    <= 1'b0;
+      load_capture_reg <= 1'b0;
+      load_parity_reg  <= 1'b0;
+    end else begin
+      start_evt_reg    <= run_start;
+      load_capture_reg <= cfg_load;
+      if (cfg_load) load_parity_reg <= load_parity;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hop_set_reg[0] <= {HOP_CFG_W{1'b0}};
+      hop_set_reg[1] <= {HOP_CFG_W{1'b0}};
+    end else if (start_evt_reg) begin
+      hop_set_reg[0] <= hop_cfg;
+    end else if (load_capture_reg) begin
+      hop_set_reg[load_parity_reg] <= hop_cfg;
+    end
+  end
+
+  // Hop events
+  assign hop_evt_valid    = start_evt_reg | hop_end;
+  assign hop_evt_start    = start_evt_reg;
+  assign hop_evt_hop      = start_evt_reg ? {HOP_W{1'b0}} : hop_end_hop;
+  assign hop_evt_last_gap = ~start_evt_reg & hop_end_last_gap;
+  assign hop_evt_cfg      = start_evt_reg ? hop_cfg : hop_set_reg[hop_end_hop[0]];
+
+  assign ingest_err       = {clip_event, timeline_err};
+  assign busy             = (|bank_busy) | desc_pending | rd_busy;
 
 endmodule

@@ -12,6 +12,11 @@ rtl/brk_rom_corr.v
 rtl/brk_fifo.v
 rtl/brk_divider.v
 rtl/brk_regs.v
+rtl/brk_ingest_hop_incr.v
+rtl/brk_ingest_timeline.v
+rtl/brk_ingest_acq.v
+rtl/brk_ingest_desc.v
+rtl/brk_ingest_readout.v
 rtl/brk_ingest.v
 rtl/brk_fft_tag.v
 rtl/brk_fft_bf.v

@@ -1,0 +1,158 @@
+ADC ingest
+==========
+
+``brk_ingest`` places every ramp on the chirp timeline, acquires complete
+chirps into two chirp banks and streams each admitted chirp to the range FFT
+with its mean removed and the range window applied. It also sends one
+descriptor per ramp slot, drives the active-set loads and sends the hop
+events. This page gives the internal timing you need when you connect to it
+or change it. The chirp timeline itself is fixed by the specification
+(``doc/interface.rst``, Chirp timeline).
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``brk_ingest_timeline``
+     - Windows, strobe handling, re-anchoring, acquisition control, slot
+       records, hop-end event, ``cfg_load``, errors 0 to 7
+   * - ``brk_ingest_acq``
+     - Input register, the two chirp banks (``brk_ram_1p``, N x 48), lane
+       sums and clip flags per bank, error 8 (CLIP)
+   * - ``brk_ingest_desc``
+     - Slot queue, admission, descriptors, bank and channel-vector ownership
+   * - ``brk_ingest_readout``
+     - Lane means, bank read, window ROM (``brk_rom_window``), rounding
+   * - ``brk_ingest_hop_incr``
+     - Hop counter increment with the carry across a register
+   * - ``brk_ingest``
+     - Per-hop sets and the ``hop_evt_*`` outputs
+
+Timeline
+--------
+
+The timeline keeps one counter, the age of the current window slot W since
+its base. The base is the cycle of the previous slot's accepted strobe, or
+its expected time when it accepted none. The window of W opens at age
+SP - TOL, and it closes at age SP + TOL + 1. Both edges are compared one
+cycle ahead and held in registers, so the strobe decision needs no wide
+comparison. A slot that resolves without an accepted strobe moves the base
+on by SP, so later slots keep their expected times. SP and TOL come from the
+active set in the cycle the window opens, before any load in that cycle.
+The first slot of each hop therefore still uses the previous hop's spacing,
+and the second slot uses the new one.
+
+In one cycle the timeline can resolve up to four slots, always in slot
+order: the acquiring slot (complete chirp or CUT_SHORT), W (MISSING, WRONG_TX,
+OVERRUN or REANCHOR), and W+1 and W+2 when a closing window and a re-anchoring
+strobe meet. The sample set of the cycle is handled first, then the window
+close, then the strobe.
+
+An accepted strobe takes bank 0 if it is free and bank 1 otherwise. A bank
+freed by a CUT_SHORT in the same cycle counts as free. When neither bank is
+free the slot becomes an OVERRUN gap, and the ramp's sample sets arrive with
+no acquisition in progress, so each is counted as STRAY.
+
+The clutter shift of a chirp is taken from the active set at its accepted
+strobe. When that strobe falls in a load cycle, the shift is taken again in
+the next cycle, so the chirp uses the set of its own hop.
+
+Descriptors and admission
+-------------------------
+
+Resolved slots enter a 16-entry queue one cycle after they are resolved. The
+head of the queue leaves as a descriptor on ``desc_valid`` one cycle after it
+is issued. A gap is issued as soon as it reaches the head. A complete chirp
+is issued only when it is admitted, which needs all of the following in the
+same cycle:
+
+* the read-out engine is idle,
+* the chirp's TX has no channel-vector group in use (the flag is set at
+  admission, and every ``cv_release`` pulse clears the flags of both TX; a
+  release in the admission cycle counts),
+* for the first chirp admitted in a hop, ``hp_bank_busy`` of the hop's parity
+  is low.
+
+A chirp that waits keeps its bank and holds back every later descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event, cycle t0 is the chirp's N-th sample set
+     - Cycle
+   * - Slot record in the queue
+     - t0 + 2
+   * - Admission, when nothing holds the chirp back
+     - t0 + 2
+   * - ``desc_valid``, first bank read
+     - t0 + 3
+   * - ``rd_valid`` with ``rd_first`` (point 0 of frame 0)
+     - t0 + 8
+   * - ``rd_last``
+     - t0 + 7 + 2N
+
+The read-out start delay is therefore 8 cycles for a chirp that is admitted
+at once, in both builds. A chirp admitted at cycle a starts its read-out at
+a + 6. The 2N points follow without a break, and the bank is free again in
+the cycle after its last read.
+
+When the queue and the records waiting to enter it reach eight entries, no
+new window opens and no re-anchoring takes place until the queue drains. This
+needs chirps to wait for admission while eight slots resolve, which happens
+only well below the minimum ramp spacing. The gating keeps the queue from
+overflowing, and the slots it delays end as MISSING gaps.
+
+Hop events and loads
+--------------------
+
+``cfg_load`` is high in the cycle the window of a hop's first slot opens,
+from hop 1 on. The per-hop set on ``hop_cfg`` is captured in the next cycle
+and kept by hop parity until the hop's event. After ``run_start`` the start
+event follows in the next cycle with the run-start set.
+
+The hop-end event is asserted in T_end itself, the cycle in which the hop's
+last slot is resolved. For a complete last chirp this is the cycle of its
+N-th sample set, so ``hop_evt_valid`` and ``hop_evt_last_gap`` are derived
+from ``adc_valid``, ``adc_ramp_start`` and ``adc_tx_index`` through a few
+gates after registered state.
+
+Errors 0 to 7 pulse one cycle after their event, and CLIP two cycles after
+the chirp's last sample set.
+
+Run stop
+--------
+
+When ``run`` falls, the acquisition in progress, every waiting chirp, the
+slot queue and the timeline state are cleared in the next cycle, and an
+admitted read-out runs to its end. ``busy`` stays high while any bank is
+in use, a read-out is in its pipeline or a slot waits for its descriptor.
+
+Verification
+------------
+
+``make test-ingest_small`` and ``make test-ingest_large`` run the unit
+testbench, ``dv/unit/ingest/tb_ingest.sv``, with the bound checker
+``rtl/brk_ingest_checker.sv``. It drives ramps at a spacing of 2N + 128
+cycles with a tolerance of 16 and one sample set a cycle. A stub pulses
+``cv_release`` 20 cycles after each chirp's last read-out point. The
+scenarios are:
+
+* nominal hops with strobe jitter, clipped lanes and a held hop-power bank,
+  checking ``cfg_load`` and T_end cycles and the read-out start delay,
+* a missing, an early, a wrong-TX and a cut-short strobe, a front end that
+  stops mid-ramp, a strobe in the cycle of the N-th sample set and a missing
+  last slot of a hop (in the large build each of these also leaves a pair
+  with one gap),
+* overrun while ``cv_release`` is held,
+* re-anchoring after the front end restarts its sequence half a spacing off,
+* a cut-short acquisition whose bank is reused by the strobe that cuts it,
+* a run stopped in the middle of a ramp.
+
+Every descriptor is checked against the expected cause of its slot, and
+every read-out point is checked against the mean and window computed in the
+testbench from the specification's formulas. The checker asserts read-out
+contiguity, descriptor order and one descriptor for every resolved slot.

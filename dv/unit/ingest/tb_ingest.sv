@@ -1,0 +1,715 @@
+// Bracken-RSP ingest unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_ingest #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+);
+
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam int N = SAMPLES_PER_RAMP;
+  localparam int R = RAMPS_PER_HOP;
+  localparam int SP = 2 * N + 128;
+  localparam int TOL = 16;
+  localparam int READOUT_DELAY = 8;
+  localparam int RELEASE_DELAY = 20;
+  localparam longint CYCLE_BUDGET = 1_000_000;
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cyc = 0;
+  int     failures = 0;
+
+  always #1 clk = ~clk;
+
+  // Unit ports
+  logic                 adc_valid = 1'b0;
+  logic [         47:0] adc_data = '0;
+  logic                 adc_ramp_start = 1'b0;
+  logic                 adc_tx_index = 1'b0;
+  logic                 run = 1'b0;
+  logic                 run_start = 1'b0;
+  logic [         43:0] chirp_cfg = '0;
+  logic [HOP_CFG_W-1:0] hop_cfg = '0;
+  wire                  cfg_load;
+  wire  [         31:0] hop_number;
+  wire                  anchored;
+  wire                  rd_valid;
+  wire  [         31:0] rd_data;
+  wire                  rd_first;
+  wire                  rd_frame;
+  wire                  rd_last;
+  wire                  desc_valid;
+  wire  [         51:0] desc_data;
+  wire                  hop_evt_valid;
+  wire                  hop_evt_start;
+  wire  [         31:0] hop_evt_hop;
+  wire                  hop_evt_last_gap;
+  wire  [HOP_CFG_W-1:0] hop_evt_cfg;
+  logic                 cv_release = 1'b0;
+  logic [          1:0] hp_bank_busy = 2'b00;
+  wire  [          8:0] ingest_err;
+  wire                  busy;
+
+  brk_ingest #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adc_valid       (adc_valid),
+      .adc_data        (adc_data),
+      .adc_ramp_start  (adc_ramp_start),
+      .adc_tx_index    (adc_tx_index),
+      .run             (run),
+      .run_start       (run_start),
+      .chirp_cfg       (chirp_cfg),
+      .hop_cfg         (hop_cfg),
+      .cfg_load        (cfg_load),
+      .hop_number      (hop_number),
+      .anchored        (anchored),
+      .rd_valid        (rd_valid),
+      .rd_data         (rd_data),
+      .rd_first        (rd_first),
+      .rd_frame        (rd_frame),
+      .rd_last         (rd_last),
+      .desc_valid      (desc_valid),
+      .desc_data       (desc_data),
+      .hop_evt_valid   (hop_evt_valid),
+      .hop_evt_start   (hop_evt_start),
+      .hop_evt_hop     (hop_evt_hop),
+      .hop_evt_last_gap(hop_evt_last_gap),
+      .hop_evt_cfg     (hop_evt_cfg),
+      .cv_release      (cv_release),
+      .hp_bank_busy    (hp_bank_busy),
+      .ingest_err      (ingest_err),
+      .busy            (busy)
+  );
+
+  task automatic fail(input string message);
+    failures++;
+    $error("[%0d] %s", cyc, message);
+  endtask
+
+  // Rounding and the range window from the specification's formulas
+  function automatic longint rne(input longint value, input int shift);
+    longint quotient;
+    longint remainder;
+    longint half;
+    quotient  = value >>> shift;
+    remainder = value - (quotient <<< shift);
+    half      = 64'sd1 <<< (shift - 1);
+    if (remainder > half || (remainder == half && quotient[0])) return quotient + 1;
+    return quotient;
+  endfunction
+
+  function automatic int window_weight(input int n);
+    real angle;
+    real value;
+    angle = 3.14159265358979323846 * n / N;
+    value = 32768.0 * $sin(angle) * $sin(angle);
+    return $rtoi(value + 0.5);
+  endfunction
+
+  int window_table[N];
+
+  initial begin
+    for (int n = 0; n < N; n++) window_table[n] = window_weight(n);
+  end
+
+  // Register file stand-in: shadow set, active set and loads
+  logic   [         19:0] shadow_spacing;
+  logic   [         15:0] shadow_tol;
+  logic   [          3:0] shadow_reanchor;
+  logic   [          3:0] shadow_alpha;
+  int                     load_count;
+  logic   [HOP_CFG_W-1:0] set_of_hop      [int];
+  logic   [          3:0] alpha_of_hop    [int];
+  longint                 load_cycle      [int];
+
+  function automatic logic [HOP_CFG_W-1:0] make_set(input int tag);
+    logic [HOP_CFG_W-1:0] value;
+    for (int i = 0; i < HOP_CFG_W; i += 32) value[i+:32] = 32'hC0DE_0000 + tag * 32'h0001_0101;
+    return value;
+  endfunction
+
+  function automatic logic [43:0] make_chirp_cfg();
+    logic [43:0] value;
+    value = '0;
+    value[CC_SPACING_LSB+:CC_SPACING_W] = shadow_spacing;
+    value[CC_TOL_LSB+:CC_TOL_W] = shadow_tol;
+    value[CC_REANCHOR_LSB+:4] = shadow_reanchor;
+    value[CC_ALPHA_LSB+:4] = shadow_alpha;
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (run_start || cfg_load) begin
+      if (run_start) load_count = 0;
+      else load_count++;
+      chirp_cfg <= make_chirp_cfg();
+      hop_cfg   <= make_set(load_count);
+      set_of_hop[load_count] = make_set(load_count);
+      alpha_of_hop[load_count] = shadow_alpha;
+      load_cycle[load_count] = cyc;
+      shadow_alpha = 4'd4 + 4'((load_count + 1) % 7);
+    end
+  end
+
+  // Front end: strobes with a stream of sample sets after each
+  typedef struct {
+    longint t;
+    bit     tx;
+    int     count;
+    int     label;
+    int     offset;
+    int     clip_lane;
+  } ramp_t;
+
+  ramp_t         ramps             [$];
+  logic   [47:0] stream_data       [N];
+  int            stream_left = 0;
+  int            stream_index = 0;
+  int            stream_label = -1;
+  longint        stream_strobe = 0;
+  logic   [47:0] chirp_samples     [int] [N];
+  longint        chirp_last_cycle  [int];
+  longint        strobe_cycle      [int];
+
+  function automatic logic [11:0] make_sample(input int offset);
+    int value;
+    value = offset + $signed($urandom_range(0, 1200)) - 600;
+    if (value > 2046) value = 2046;
+    if (value < -2047) value = -2047;
+    return value[11:0];
+  endfunction
+
+  task automatic schedule(input longint t, input bit tx, input int count, input int label,
+                          input int offset = 0, input int clip_lane = -1);
+    ramp_t ramp;
+    ramp.t = t;
+    ramp.tx = tx;
+    ramp.count = count;
+    ramp.label = label;
+    ramp.offset = offset;
+    ramp.clip_lane = clip_lane;
+    ramps.push_back(ramp);
+  endtask
+
+  always @(negedge clk) begin
+    ramp_t ramp;
+    adc_valid      <= 1'b0;
+    adc_ramp_start <= 1'b0;
+    adc_tx_index   <= 1'b0;
+    adc_data       <= '0;
+    if (stream_left > 0 && cyc > stream_strobe) begin
+      adc_valid <= 1'b1;
+      adc_data  <= stream_data[stream_index];
+      stream_index++;
+      stream_left--;
+      if (stream_index == N && stream_label >= 0) begin
+        chirp_samples[stream_label] = stream_data;
+        chirp_last_cycle[stream_label] = cyc;
+      end
+    end
+    if (ramps.size() > 0 && ramps[0].t == cyc) begin
+      ramp = ramps.pop_front();
+      adc_ramp_start <= 1'b1;
+      adc_tx_index   <= ramp.tx;
+      stream_strobe = cyc;
+      stream_left   = ramp.count;
+      stream_index  = 0;
+      stream_label  = ramp.label;
+      if (ramp.label >= 0) strobe_cycle[ramp.label] = cyc;
+      for (int n = 0; n < N; n++) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          stream_data[n][12*lane+:12] = make_sample(ramp.offset + 300 * lane);
+        end
+      end
+      if (ramp.clip_lane >= 0) begin
+        stream_data[37][12*ramp.clip_lane+:12] = (ramp.clip_lane % 2) ? 12'h7FF : 12'h800;
+      end
+    end else if (ramps.size() > 0 && ramps[0].t < cyc) begin
+      fail($sformatf("ramp scheduled at %0d is in the past", ramps[0].t));
+      void'(ramps.pop_front());
+    end
+  end
+
+  // Channel-vector release after each chirp's last read-out point
+  bit     release_hold = 0;
+  bit     release_pending = 0;
+  longint release_due = 0;
+
+  always @(negedge clk) begin
+    cv_release <= 1'b0;
+    if (release_pending && cyc >= release_due && !release_hold) begin
+      cv_release <= 1'b1;
+      release_pending = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_valid && rd_last) begin
+      release_pending = 1;
+      release_due = cyc + RELEASE_DELAY;
+    end
+  end
+
+  // Expectations of the current scenario
+  int     expect_cause    [int];
+  bit     check_delay;
+  int     skip_delay      [int];
+  longint expect_end      [int];
+  longint expect_admit    [int];
+  int     expect_err      [ING_ERR_W];
+  int     err_count       [ING_ERR_W];
+  int     desc_count;
+  int     slot_seen;
+  int     next_hop_event;
+  longint run_start_cycle;
+  bit     tx0_gap;
+
+  function automatic bit slot_gap(input int slot);
+    return expect_cause.exists(slot);
+  endfunction
+
+  // Descriptors
+  typedef struct {
+    int     slot;
+    longint last_cycle;
+  } readout_t;
+
+  readout_t readouts[$];
+
+  always @(posedge clk) begin
+    if (desc_valid) begin
+      int             slot;
+      int             cause;
+      int             hop;
+      bit             gap;
+      bit             last_tx;
+      bit             sample_gap;
+      logic     [3:0] clip;
+      readout_t       item;
+      slot  = slot_seen;
+      hop   = slot / R;
+      cause = expect_cause.exists(slot) ? expect_cause[slot] : GAP_NONE;
+      gap   = (cause != GAP_NONE);
+      slot_seen++;
+      desc_count++;
+      if (desc_data[DESC_HOP_LSB+:32] != hop)
+        fail($sformatf("slot %0d: hop %0d", slot, desc_data[31:0]));
+      if (desc_data[DESC_SAMPLE_LSB+:4] != (slot / NUM_TX) % 16)
+        fail($sformatf("slot %0d: sample %0d", slot, desc_data[DESC_SAMPLE_LSB+:4]));
+      if (desc_data[DESC_TX] != slot % NUM_TX) fail($sformatf("slot %0d: tx wrong", slot));
+      if (desc_data[DESC_GAP] != gap || desc_data[DESC_CAUSE_LSB+:3] != cause)
+        fail($sformatf(
+             "slot %0d: gap %0b cause %0d, expected cause %0d",
+             slot,
+             desc_data[DESC_GAP],
+             desc_data[DESC_CAUSE_LSB+:3],
+             cause
+             ));
+      if (desc_data[DESC_FIRST] != (slot % R == 0) || desc_data[DESC_LAST] != (slot % R == R - 1))
+        fail($sformatf("slot %0d: first or last flag wrong", slot));
+      last_tx = (slot % NUM_TX == NUM_TX - 1);
+      sample_gap = gap || (NUM_TX == 2 && slot_gap(slot - 1));
+      if (last_tx && desc_data[DESC_SAMPLE_GAP] != sample_gap)
+        fail($sformatf("slot %0d: sample gap flag %0b", slot, desc_data[DESC_SAMPLE_GAP]));
+      if (!gap) begin
+        if (!chirp_samples.exists(slot)) begin
+          fail($sformatf("slot %0d: complete descriptor for a ramp never sent whole", slot));
+        end else begin
+          clip = '0;
+          for (int n = 0; n < N; n++) begin
+            for (int lane = 0; lane < 4; lane++) begin
+              if (chirp_samples[slot][n][12*lane+:12] == 12'h7FF ||
+                  chirp_samples[slot][n][12*lane+:12] == 12'h800)
+                clip[lane] = 1'b1;
+            end
+          end
+          if (desc_data[DESC_CLIP_LSB+:4] != clip)
+            fail($sformatf(
+                 "slot %0d: clip flags %b, expected %b", slot, desc_data[DESC_CLIP_LSB+:4], clip));
+          if (desc_data[DESC_ALPHA_LSB+:4] != alpha_of_hop[hop])
+            fail($sformatf(
+                 "slot %0d: clutter shift %0d, expected %0d",
+                 slot,
+                 desc_data[DESC_ALPHA_LSB+:4],
+                 alpha_of_hop[hop]
+                 ));
+          if (expect_admit.exists(slot) && cyc != expect_admit[slot] + 1)
+            fail($sformatf(
+                 "slot %0d: admitted at %0d, expected %0d", slot, cyc - 1, expect_admit[slot]));
+          item.slot = slot;
+          item.last_cycle = chirp_last_cycle[slot];
+          readouts.push_back(item);
+        end
+      end
+    end
+  end
+
+  // Read-out, bit-exact against the mean and window formulas
+  int point = 0;
+  int mean          [4];
+  int readout_count;
+
+  always @(posedge clk) begin
+    if (rd_valid) begin
+      int frame;
+      int n;
+      int slot;
+      longint expect_re;
+      longint expect_im;
+      if (readouts.size() == 0) begin
+        fail("read-out without an admitted chirp");
+      end else begin
+        slot  = readouts[0].slot;
+        frame = point / N;
+        n     = point % N;
+        if (point == 0) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            longint sum;
+            sum = 0;
+            for (int k = 0; k < N; k++) sum += $signed(chirp_samples[slot][k][12*lane+:12]);
+            mean[lane] = rne(sum, LOG2_N);
+          end
+          if (check_delay && !skip_delay.exists(
+                  slot
+              ) && cyc - readouts[0].last_cycle != READOUT_DELAY)
+            fail($sformatf(
+                 "slot %0d: read-out started %0d cycles after the last sample",
+                 slot,
+                 cyc - readouts[0].last_cycle
+                 ));
+        end
+        expect_re = rne(($signed(chirp_samples[slot][n][24*frame+:12]) - mean[2*frame]) *
+                        window_table[n], 12);
+        expect_im = rne(($signed(chirp_samples[slot][n][24*frame+12+:12]) - mean[2*frame+1]) *
+                        window_table[n], 12);
+        if ($signed(rd_data[15:0]) != expect_re || $signed(rd_data[31:16]) != expect_im)
+          fail($sformatf(
+               "slot %0d point %0d: got %0d %0d, expected %0d %0d",
+               slot,
+               point,
+               $signed(
+                   rd_data[15:0]
+               ),
+               $signed(
+                   rd_data[31:16]
+               ),
+               expect_re,
+               expect_im
+               ));
+        if (rd_first != (n == 0) || rd_frame != frame || rd_last != (point == 2 * N - 1))
+          fail($sformatf("slot %0d point %0d: flags wrong", slot, point));
+        point++;
+        if (point == 2 * N) begin
+          point = 0;
+          readout_count++;
+          void'(readouts.pop_front());
+        end
+      end
+    end
+  end
+
+  // Hop events and loads
+  always @(posedge clk) begin
+    if (hop_evt_valid) begin
+      if (hop_evt_start) begin
+        if (cyc != run_start_cycle + 1) fail("start event not one cycle after run_start");
+        if (hop_evt_hop != 0 || hop_evt_cfg != set_of_hop[0]) fail("start event hop or set wrong");
+      end else begin
+        int last_slot;
+        bit last_gap;
+        last_slot = (hop_evt_hop + 1) * R - 1;
+        last_gap  = slot_gap(last_slot) || (NUM_TX == 2 && slot_gap(last_slot - 1));
+        if (hop_evt_hop != next_hop_event)
+          fail($sformatf("hop event for hop %0d, expected %0d", hop_evt_hop, next_hop_event));
+        if (!set_of_hop.exists(hop_evt_hop) || hop_evt_cfg != set_of_hop[hop_evt_hop])
+          fail($sformatf("hop %0d event carries the wrong per-hop set", hop_evt_hop));
+        if (hop_evt_last_gap != last_gap)
+          fail($sformatf("hop %0d last gap %0b", hop_evt_hop, hop_evt_last_gap));
+        if (expect_end.exists(hop_evt_hop) && expect_end[hop_evt_hop] != cyc)
+          fail($sformatf(
+               "hop %0d ended at %0d, expected %0d", hop_evt_hop, cyc, expect_end[hop_evt_hop]));
+        $display("[%0d] hop %0d ended, last sample gap %0b", cyc, hop_evt_hop, hop_evt_last_gap);
+        next_hop_event++;
+      end
+    end
+    for (int i = 0; i < ING_ERR_W; i++) if (ingest_err[i]) err_count[i]++;
+  end
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  initial begin
+    #(2 * CYCLE_BUDGET);
+    $error("cycle budget of %0d cycles used up", CYCLE_BUDGET);
+    $display("FAIL tb_ingest: watchdog");
+    $finish;
+  end
+
+  // Scenario control
+  task automatic wait_cycle(input longint t);
+    while (cyc < t) @(negedge clk);
+  endtask
+
+  task automatic start_run(input int reanchor = 3);
+    shadow_spacing  = SP;
+    shadow_tol      = TOL;
+    shadow_reanchor = reanchor;
+    shadow_alpha    = 4;
+    expect_cause.delete();
+    skip_delay.delete();
+    expect_end.delete();
+    expect_admit.delete();
+    chirp_samples.delete();
+    chirp_last_cycle.delete();
+    strobe_cycle.delete();
+    set_of_hop.delete();
+    alpha_of_hop.delete();
+    load_cycle.delete();
+    check_delay = 0;
+    for (int i = 0; i < ING_ERR_W; i++) begin
+      expect_err[i] = 0;
+      err_count[i]  = 0;
+    end
+    desc_count = 0;
+    slot_seen = 0;
+    next_hop_event = 0;
+    readout_count = 0;
+    @(negedge clk);
+    while (busy) @(negedge clk);
+    run_start <= 1'b1;
+    run       <= 1'b1;
+    run_start_cycle = cyc;
+    @(negedge clk);
+    run_start <= 1'b0;
+  endtask
+
+  task automatic stop_run(input string name, input int slots);
+    @(negedge clk);
+    run <= 1'b0;
+    @(negedge clk);
+    while (busy) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (anchored) fail("still anchored after the stop");
+    if (desc_count != slots) fail($sformatf("%0d descriptors, expected %0d", desc_count, slots));
+    if (readouts.size() != 0 || point != 0) fail("read-outs left over after the stop");
+    for (int i = 0; i < ING_ERR_W; i++) begin
+      if (err_count[i] != expect_err[i])
+        fail($sformatf(
+             "error class %0d counted %0d times, expected %0d", i, err_count[i], expect_err[i]));
+    end
+    $display("[%0d] %s done: %0d descriptors, %0d read-outs, %0d failures so far", cyc, name,
+             desc_count, readout_count, failures);
+  endtask
+
+  // Nominal hops with jitter, clipped lanes, a held hop-power bank and bit-exact read-out
+  task automatic scenario_nominal();
+    longint t0;
+    longint t       [int];
+    longint hp_fall;
+    int     slots;
+    $display("[%0d] nominal: %0d slots", cyc, 2 * R + 4);
+    start_run();
+    t0 = cyc + 40;
+    slots = 2 * R + 4;
+    for (int k = 0; k < slots; k++) begin
+      int jitter;
+      jitter = (k == 0) ? 0 : $signed($urandom_range(0, 2 * TOL - 8)) - (TOL - 4);
+      t[k]   = (k == 0) ? t0 : t[k-1] + SP + jitter;
+      schedule(t[k], k % NUM_TX, N, k, 200 * (k % 5) - 400,
+               (k == 3) ? 2 : (k == 6) ? 1 : (k == 9) ? 0 : -1);
+    end
+    expect_err[ERR_CLIP] = 3;
+    check_delay = 1;
+    for (int h = 0; h < 2; h++) expect_end[h] = t[(h+1)*R-1] + N;
+
+    // Hold the hop-power bank of hop 1 past its first chirp
+    skip_delay[R] = 1;
+    skip_delay[R+1] = 1;
+    hp_fall = t[R] + N + 150;
+    expect_admit[R] = hp_fall;
+    wait_cycle(t[R] - 100);
+    hp_bank_busy <= 2'b10;
+    wait_cycle(hp_fall);
+    hp_bank_busy <= 2'b00;
+
+    wait_cycle(t[slots-1] + N + 40);
+    for (int h = 1; h < 3; h++) begin
+      if (!load_cycle.exists(h)) fail($sformatf("no load for hop %0d", h));
+      else if (load_cycle[h] != t[h*R-1] + SP - TOL)
+        fail($sformatf(
+             "load for hop %0d at %0d, expected %0d", h, load_cycle[h], t[h*R-1] + SP - TOL));
+    end
+    if (next_hop_event != 2) fail($sformatf("%0d hop events, expected 2", next_hop_event));
+    if (hop_number != 2) fail($sformatf("hop number %0d, expected 2", hop_number));
+    stop_run("nominal", slots);
+  endtask
+
+  // Missing, early, wrong-TX and cut-short strobes and a front end that stops
+  task automatic scenario_faults();
+    longint t0;
+    int     slots;
+    $display("[%0d] faults", cyc);
+    start_run();
+    t0 = cyc + 40;
+    slots = R + 4;
+    for (int k = 0; k < slots; k++) begin
+      longint tk;
+      tk = t0 + k * SP;
+      case (k)
+        3, R - 1: ;
+        5: schedule(tk - TOL - 10, k % NUM_TX, N, -1);
+        7: schedule(tk, (NUM_TX == 2) ? ~(k % 2) : 1'b1, N, -1);
+        9: begin
+          schedule(tk, k % NUM_TX, N, -1);
+          schedule(tk + 100, 1'b0, 0, -1);
+        end
+        11: schedule(tk, k % NUM_TX, 100, -1);
+        12: ;
+        14: begin
+          schedule(tk, k % NUM_TX, N, k);
+          schedule(tk + N, 1'b0, 0, -1);
+        end
+        default: schedule(tk, k % NUM_TX, N, k);
+      endcase
+    end
+    expect_cause[3] = GAP_MISSING;
+    expect_cause[5] = GAP_MISSING;
+    expect_cause[7] = GAP_WRONG_TX;
+    expect_cause[9] = GAP_CUT_SHORT;
+    expect_cause[11] = GAP_CUT_SHORT;
+    expect_cause[12] = GAP_MISSING;
+    expect_cause[R-1] = GAP_MISSING;
+    expect_end[0] = t0 + (R - 1) * SP + TOL + 1;
+    expect_err[ERR_MISSING] = 4;
+    expect_err[ERR_EARLY] = 3;
+    expect_err[ERR_WRONG_TX] = 1;
+    expect_err[ERR_CUT_SHORT] = 2;
+    expect_err[ERR_STRAY] = 2 * N;
+    expect_err[ERR_PAIR_GAP] = (NUM_TX == 2) ? 7 : 0;
+    check_delay = 1;
+    wait_cycle(t0 + (slots - 1) * SP + N + 40);
+    if (next_hop_event != 1) fail($sformatf("%0d hop events, expected 1", next_hop_event));
+    stop_run("faults", slots);
+  endtask
+
+  // Chirps wait for their channel-vector group until both banks are taken
+  task automatic scenario_overrun();
+    longint t0;
+    int     slots;
+    $display("[%0d] overrun", cyc);
+    start_run();
+    t0 = cyc + 40;
+    slots = 10;
+    for (int k = 0; k < slots; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    if (NUM_TX == 2) begin
+      expect_cause[5] = GAP_OVERRUN;
+      expect_err[ERR_OVERRUN] = 1;
+      expect_err[ERR_PAIR_GAP] = 1;
+    end else begin
+      expect_cause[4] = GAP_OVERRUN;
+      expect_cause[5] = GAP_OVERRUN;
+      expect_err[ERR_OVERRUN] = 2;
+    end
+    expect_err[ERR_STRAY] = expect_err[ERR_OVERRUN] * N;
+    wait_cycle(t0 + 3 * SP / 2);
+    release_hold = 1;
+    wait_cycle(t0 + 9 * SP / 2);
+    release_hold = 0;
+    wait_cycle(t0 + (slots - 1) * SP + N + 40);
+    stop_run("overrun", slots);
+  endtask
+
+  // The front end restarts its sequence half a spacing off the timeline
+  task automatic scenario_reanchor();
+    longint t0;
+    longint u3;
+    int     slots;
+    int     first;
+    $display("[%0d] re-anchor", cyc);
+    start_run(3);
+    t0 = cyc + 40;
+    for (int k = 0; k < 6; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    first = (NUM_TX == 2) ? 10 : 9;
+    u3 = t0 + 8 * SP + SP / 2;
+    schedule(u3 - 2 * SP, 1'b0, N, -1);
+    schedule(u3 - SP, (NUM_TX == 2), N, -1);
+    for (int m = 0; m < 4; m++) schedule(u3 + m * SP, (first + m) % NUM_TX, N, first + m);
+    slots = first + 4;
+    expect_cause[6] = GAP_MISSING;
+    expect_cause[7] = GAP_MISSING;
+    expect_cause[8] = GAP_MISSING;
+    if (NUM_TX == 2) expect_cause[9] = GAP_REANCHOR;
+    expect_err[ERR_MISSING] = 3;
+    expect_err[ERR_EARLY] = 3;
+    expect_err[ERR_REANCHOR] = 1;
+    expect_err[ERR_STRAY] = 2 * N;
+    check_delay = 1;
+    wait_cycle(u3 + 3 * SP + N + 40);
+    stop_run("re-anchor", slots);
+  endtask
+
+  // An accepted strobe cuts a partial ramp short and reuses its bank at once
+  task automatic scenario_cut_reuse();
+    longint t0;
+    int     partial;
+    int     slots;
+    $display("[%0d] cut and reuse", cyc);
+    start_run();
+    t0 = cyc + 40;
+    partial = (NUM_TX == 2) ? 3 : 2;
+    slots = 10;
+    for (int k = 0; k < slots; k++) schedule(t0 + k * SP, k % NUM_TX, (k == partial) ? 100 : N, k);
+    expect_cause[partial] = GAP_CUT_SHORT;
+    expect_err[ERR_CUT_SHORT] = 1;
+    expect_err[ERR_PAIR_GAP] = (NUM_TX == 2) ? 1 : 0;
+    release_hold = 1;
+    wait_cycle(t0 + (partial + 1) * SP + 10);
+    release_hold = 0;
+    wait_cycle(t0 + (slots - 1) * SP + N + 40);
+    stop_run("cut and reuse", slots);
+  endtask
+
+  // Run stopped in the middle of a ramp
+  task automatic scenario_stop();
+    longint t0;
+    $display("[%0d] stop mid-ramp", cyc);
+    start_run();
+    t0 = cyc + 40;
+    for (int k = 0; k < 4; k++) schedule(t0 + k * SP, k % NUM_TX, N, (k < 3) ? k : -1);
+    check_delay = 1;
+    wait_cycle(t0 + 3 * SP + 100);
+    if (!anchored) fail("not anchored during the run");
+    stop_run("stop mid-ramp", 3);
+  endtask
+
+  initial begin
+    $display("tb_ingest: NUM_TX %0d, N %0d, spacing %0d, tolerance %0d", NUM_TX, N, SP, TOL);
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(negedge clk);
+    scenario_nominal();
+    scenario_faults();
+    scenario_overrun();
+    scenario_reanchor();
+    scenario_cut_reuse();
+    scenario_stop();
+    if (failures == 0) begin
+      $display("PASS tb_ingest (%0d cycles)", cyc);
+    end else begin
+      $error("%0d checks failed", failures);
+      $display("FAIL tb_ingest: %0d checks failed", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// Bracken-RSP ingest checker
+
+module brk_ingest_checker #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        run,
+    input wire        run_start,
+    input wire        rd_valid,
+    input wire        rd_first,
+    input wire        rd_frame,
+    input wire        rd_last,
+    input wire        desc_valid,
+    input wire [51:0] desc_data,
+    input wire        hop_evt_valid,
+    input wire        hop_evt_start,
+    input wire        cfg_load,
+    input wire [ 4:0] queue_count,
+    input wire [ 3:0] rec_valid,
+    input wire        acq_write,
+    input wire        acq_write_bank,
+    input wire        acq_active,
+    input wire        acq_bank,
+    input wire        ram_rd_en,
+    input wire        ram_rd_bank,
+    input wire [ 1:0] bank_busy
+);
+
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam QUEUE_DEPTH = 16;
+
+  // Count read-out points from the first point of frame 0
+  logic [LOG2_N:0] point_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) point_count <= '0;
+    else if (rd_valid) point_count <= point_count + 1'b1;
+  end
+
+  a_readout_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) (point_count != 0) |-> rd_valid)
+  else $error("read-out broke off at point %0d", point_count);
+
+  a_readout_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> (rd_first == (point_count[LOG2_N-1:0] == 0)))
+  else $error("rd_first wrong at point %0d", point_count);
+
+  a_readout_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (rd_frame == point_count[LOG2_N]))
+  else $error("rd_frame wrong at point %0d", point_count);
+
+  a_readout_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> (rd_last == (point_count == 2 * SAMPLES_PER_RAMP - 1)))
+  else $error("rd_last wrong at point %0d", point_count);
+
+  // Expect descriptors in slot order, one for every slot from slot 0 of the run
+  logic [31:0] expect_hop;
+  logic [ 4:0] expect_ramp;
+  logic [ 4:0] desc_ramp;
+
+  assign desc_ramp = (NUM_TX == 2) ? {desc_data[DESC_SAMPLE_LSB+:4], desc_data[DESC_TX]} :
+      {1'b0, desc_data[DESC_SAMPLE_LSB+:4]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      expect_hop  <= '0;
+      expect_ramp <= '0;
+    end else if (desc_valid) begin
+      if (expect_ramp == RAMPS_PER_HOP - 1) begin
+        expect_ramp <= '0;
+        expect_hop  <= expect_hop + 1;
+      end else begin
+        expect_ramp <= expect_ramp + 1'b1;
+      end
+    end
+  end
+
+  a_desc_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> (desc_data[DESC_HOP_LSB+:32] == expect_hop) && (desc_ramp == expect_ramp))
+  else
+    $error(
+        "descriptor for hop %0d ramp %0d, expected hop %0d ramp %0d",
+        desc_data[DESC_HOP_LSB+:32],
+        desc_ramp,
+        expect_hop,
+        expect_ramp
+    );
+
+  a_desc_first_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> (desc_data[DESC_FIRST] == (expect_ramp == 0)) &&
+      (desc_data[DESC_LAST] == (expect_ramp == RAMPS_PER_HOP - 1)))
+  else $error("descriptor first or last flag wrong");
+
+  a_desc_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> (desc_data[DESC_GAP] == (desc_data[DESC_CAUSE_LSB+:3] != GAP_NONE)))
+  else $error("descriptor gap flag and cause disagree");
+
+  // Every resolved slot waits in the queue until its descriptor leaves
+  logic [31:0] written_total;
+  logic [31:0] issued_total;
+  logic        steady;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run || run_start) begin
+      written_total <= '0;
+      issued_total  <= '0;
+      steady        <= 1'b0;
+    end else begin
+      written_total <= written_total + rec_valid[0] + rec_valid[1] + rec_valid[2] + rec_valid[3];
+      issued_total  <= issued_total + desc_valid;
+      steady        <= 1'b1;
+    end
+  end
+
+  a_one_desc_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !run || run_start)
+      steady |-> (queue_count == written_total - issued_total - desc_valid))
+  else
+    $error(
+        "queue holds %0d slots, %0d resolved and %0d issued",
+        queue_count,
+        written_total,
+        issued_total + desc_valid
+    );
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_DEPTH)
+  else $error("descriptor queue overflow, %0d entries", queue_count);
+
+  // Chirp banks
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(acq_write && ram_rd_en && (acq_write_bank == ram_rd_bank)))
+  else $error("bank %0d read and written in one cycle", ram_rd_bank);
+
+  a_acq_bank_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_active |-> bank_busy[acq_bank])
+  else $error("acquisition into a bank that is not marked busy");
+
+  a_read_bank_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> bank_busy[ram_rd_bank])
+  else $error("read-out from a bank that is not marked busy");
+
+  // Hop events and loads
+  a_load_running :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> run && !run_start)
+  else $error("cfg_load outside a run");
+
+  a_start_event :
+  assert property (@(posedge clk) disable iff (!rst_n) run_start |=> hop_evt_valid && hop_evt_start)
+  else $error("no start event one cycle after run_start");
+
+  a_desc_running :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> $past(run))
+  else $error("descriptor issued after the run stopped");
+
+endmodule
+
+bind brk_ingest brk_ingest_checker #(
+    .NUM_TX          (NUM_TX),
+    .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+    .NUM_SLOTS       (NUM_SLOTS)
+) u_ingest_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run           (run),
+    .run_start     (run_start),
+    .rd_valid      (rd_valid),
+    .rd_first      (rd_first),
+    .rd_frame      (rd_frame),
+    .rd_last       (rd_last),
+    .desc_valid    (desc_valid),
+    .desc_data     (desc_data),
+    .hop_evt_valid (hop_evt_valid),
+    .hop_evt_start (hop_evt_start),
+    .cfg_load      (cfg_load),
+    .queue_count   (u_desc.count_reg),
+    .rec_valid     (rec_valid),
+    .acq_write     (u_acq.write_reg),
+    .acq_write_bank(u_acq.write_bank_reg),
+    .acq_active    (u_timeline.acq_active_reg),
+    .acq_bank      (u_timeline.acq_bank_reg),
+    .ram_rd_en     (ram_rd_en),
+    .ram_rd_bank   (ram_rd_bank),
+    .bank_busy     (bank_busy)
+);
