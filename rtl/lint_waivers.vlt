@@ -1,7 +1,9 @@
 `verilator_config
 // The shared includes define constants that each module uses only in part
-lint_off -rule UNUSEDPARAM -file "*rtl/brk_defs.vh"
-lint_off -rule UNUSEDPARAM -file "*rtl/brk_params.vh"
+lint_off -rule UNUSEDPARAM -file "*rtl/brk_defs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*rtl/brk_params.vh" -match "*"
+// Observation points of the top are read only by testbenches
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_rsp.v" -match "*'obs_*"
 // RAM wrappers with BRK_MACROS: address, data and read lines are padded to whole macros
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_ram_1*.v" -match "*_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_ram_1*.v" -match "*'data_pad'*"
@@ -10,3 +12,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_ram_1*.v" -match "*'line_out'*"
 // The windowed sample lies in 16 bits by the ingest arithmetic, so the two
 // upper bits of the rounded product are sign copies and are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_ingest_readout.v" -match "*rounded_*"
+
+// Each unit takes only its own fields of the per-hop set
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_stft.v" -match "*'hop_evt_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'hop_evt_cfg'*"
+// The spread subtracts floor(c16^2 / 16), so the four low bits of the square are dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'square_reg'*"
