@@ -18,7 +18,11 @@ module brk_bf_mac #(
 );
 
   localparam PART_W = 24;
-  localparam PROD_W = 40;
+  localparam COEF_W = 16;
+  localparam HALF_W = 12;
+  localparam LOW_PROD = HALF_W + COEF_W + 1;
+  localparam HIGH_PROD = HALF_W + COEF_W;
+  localparam [PART_W+1:0] NEGATE_BOTH = 2;
   localparam ACC_W = 48;
   localparam SHIFT = 17;
   localparam [PART_W-1:0] POS_LIMIT = 24'h7F_FFFF;
@@ -36,23 +40,25 @@ module brk_bf_mac #(
   reg result_valid_reg;
   reg round_valid_reg;
 
-  // Products
-  reg signed [PROD_W-1:0] prod_rr_reg;
-  reg signed [PROD_W-1:0] prod_ii_reg;
-  reg signed [PROD_W-1:0] prod_ri_reg;
-  reg signed [PROD_W-1:0] prod_ir_reg;
+  // Partial products of the coefficient and the data halves
+  reg signed [LOW_PROD-1:0] rr_low_reg;
+  reg signed [HIGH_PROD-1:0] rr_high_reg;
+  reg signed [LOW_PROD-1:0] ii_low_reg;
+  reg signed [HIGH_PROD-1:0] ii_high_reg;
+  reg signed [LOW_PROD-1:0] ri_low_reg;
+  reg signed [HIGH_PROD-1:0] ri_high_reg;
+  reg signed [LOW_PROD-1:0] ir_low_reg;
+  reg signed [HIGH_PROD-1:0] ir_high_reg;
 
-  // Term, low part with carry and high parts
-  reg [PART_W:0] term_re_low_reg;
-  reg [PART_W:0] term_im_low_reg;
-  reg [PROD_W-PART_W-1:0] rr_high_reg;
-  reg [PROD_W-PART_W-1:0] ii_high_reg;
-  reg [PROD_W-PART_W-1:0] ri_high_reg;
-  reg [PROD_W-PART_W-1:0] ir_high_reg;
-
-  // Term high part and accumulator low part
+  // Term in a low field with its carries and a high field
+  reg [PART_W+1:0] term_re_low_reg;
+  reg [PART_W+1:0] term_im_low_reg;
   reg [PART_W-1:0] term_re_high_reg;
   reg [PART_W-1:0] term_im_high_reg;
+
+  // Term high field with the carries, and the accumulator low part
+  reg [PART_W-1:0] term_re_top_reg;
+  reg [PART_W-1:0] term_im_top_reg;
   reg [PART_W-1:0] acc_re_low_reg;
   reg [PART_W-1:0] acc_im_low_reg;
   reg acc_re_carry_reg;
@@ -70,10 +76,30 @@ module brk_bf_mac #(
   reg [ACC_W-PART_W-SHIFT-1:0] round_re_high_reg;
   reg [ACC_W-PART_W-SHIFT-1:0] round_im_high_reg;
 
-  wire [PART_W-1:0] coef_re;
-  wire [PART_W-1:0] coef_im;
+  wire signed [COEF_W-1:0] coef_re;
+  wire signed [COEF_W-1:0] coef_im;
   wire [PART_W-1:0] data_re;
   wire [PART_W-1:0] data_im;
+  wire signed [COEF_W-1:0] re_low;
+  wire signed [COEF_W-1:0] re_high;
+  wire signed [COEF_W-1:0] im_low;
+  wire signed [COEF_W-1:0] im_high;
+  wire [PART_W-1:0] rr_low_field;
+  wire [PART_W-1:0] rr_high_field;
+  wire [PART_W-1:0] ii_low_field;
+  wire [PART_W-1:0] ii_high_field;
+  wire [PART_W-1:0] ri_low_field;
+  wire [PART_W-1:0] ri_high_field;
+  wire [PART_W-1:0] ir_low_field;
+  wire [PART_W-1:0] ir_high_field;
+  wire [PART_W-1:0] rr_low_top;
+  wire [PART_W-1:0] rr_high_top;
+  wire [PART_W-1:0] ii_low_top;
+  wire [PART_W-1:0] ii_high_top;
+  wire [PART_W-1:0] ri_low_top;
+  wire [PART_W-1:0] ri_high_top;
+  wire [PART_W-1:0] ir_low_top;
+  wire [PART_W-1:0] ir_high_top;
   wire [PART_W:0] acc_re_low_next;
   wire [PART_W:0] acc_im_low_next;
   wire [PART_W-1:0] acc_re_high_next;
@@ -111,41 +137,85 @@ module brk_bf_mac #(
     out_tag   <= tag_5_reg;
   end
 
-  // Extend the coefficient, zero the data of an unused bin
-  assign coef_re = {{(PART_W - 16) {in_coef[15]}}, in_coef[15:0]};
-  assign coef_im = {{(PART_W - 16) {in_coef[31]}}, in_coef[31:16]};
+  // Zero the data of an unused bin and split each part so no multiplier exceeds 16 x 16
   assign data_re = in_use ? in_data[PART_W-1:0] : {PART_W{1'b0}};
   assign data_im = in_use ? in_data[2*PART_W-1:PART_W] : {PART_W{1'b0}};
+  assign coef_re = $signed(in_coef[COEF_W-1:0]);
+  assign coef_im = $signed(in_coef[2*COEF_W-1:COEF_W]);
+  assign re_low  = $signed({{(COEF_W - HALF_W) {1'b0}}, data_re[HALF_W-1:0]});
+  assign re_high = $signed({{(COEF_W - HALF_W) {data_re[PART_W-1]}}, data_re[PART_W-1:HALF_W]});
+  assign im_low  = $signed({{(COEF_W - HALF_W) {1'b0}}, data_im[HALF_W-1:0]});
+  assign im_high = $signed({{(COEF_W - HALF_W) {data_im[PART_W-1]}}, data_im[PART_W-1:HALF_W]});
 
   // Multiply
   always @(posedge clk) begin
-    prod_rr_reg <= $signed(coef_re) * $signed(data_re);
-    prod_ii_reg <= $signed(coef_im) * $signed(data_im);
-    prod_ri_reg <= $signed(coef_re) * $signed(data_im);
-    prod_ir_reg <= $signed(coef_im) * $signed(data_re);
+    rr_low_reg  <= re_low * coef_re;
+    rr_high_reg <= re_high * coef_re;
+    ii_low_reg  <= im_low * coef_im;
+    ii_high_reg <= im_high * coef_im;
+    ri_low_reg  <= im_low * coef_re;
+    ri_high_reg <= im_high * coef_re;
+    ir_low_reg  <= re_low * coef_im;
+    ir_high_reg <= re_high * coef_im;
   end
 
-  // Add the low product halves
+  // Place each partial product in the low and high fields of the term
+  assign rr_low_field = rr_low_reg[PART_W-1:0];
+  assign ii_low_field = ii_low_reg[PART_W-1:0];
+  assign ri_low_field = ri_low_reg[PART_W-1:0];
+  assign ir_low_field = ir_low_reg[PART_W-1:0];
+  assign rr_high_field = {rr_high_reg[PART_W-HALF_W-1:0], {HALF_W{1'b0}}};
+  assign ii_high_field = {ii_high_reg[PART_W-HALF_W-1:0], {HALF_W{1'b0}}};
+  assign ri_high_field = {ri_high_reg[PART_W-HALF_W-1:0], {HALF_W{1'b0}}};
+  assign ir_high_field = {ir_high_reg[PART_W-HALF_W-1:0], {HALF_W{1'b0}}};
+  assign rr_low_top = {
+    {(2 * PART_W - LOW_PROD) {rr_low_reg[LOW_PROD-1]}}, rr_low_reg[LOW_PROD-1:PART_W]
+  };
+  assign ii_low_top = {
+    {(2 * PART_W - LOW_PROD) {ii_low_reg[LOW_PROD-1]}}, ii_low_reg[LOW_PROD-1:PART_W]
+  };
+  assign ri_low_top = {
+    {(2 * PART_W - LOW_PROD) {ri_low_reg[LOW_PROD-1]}}, ri_low_reg[LOW_PROD-1:PART_W]
+  };
+  assign ir_low_top = {
+    {(2 * PART_W - LOW_PROD) {ir_low_reg[LOW_PROD-1]}}, ir_low_reg[LOW_PROD-1:PART_W]
+  };
+  assign rr_high_top = {
+    {(2 * PART_W - HALF_W - HIGH_PROD) {rr_high_reg[HIGH_PROD-1]}},
+    rr_high_reg[HIGH_PROD-1:PART_W-HALF_W]
+  };
+  assign ii_high_top = {
+    {(2 * PART_W - HALF_W - HIGH_PROD) {ii_high_reg[HIGH_PROD-1]}},
+    ii_high_reg[HIGH_PROD-1:PART_W-HALF_W]
+  };
+  assign ri_high_top = {
+    {(2 * PART_W - HALF_W - HIGH_PROD) {ri_high_reg[HIGH_PROD-1]}},
+    ri_high_reg[HIGH_PROD-1:PART_W-HALF_W]
+  };
+  assign ir_high_top = {
+    {(2 * PART_W - HALF_W - HIGH_PROD) {ir_high_reg[HIGH_PROD-1]}},
+    ir_high_reg[HIGH_PROD-1:PART_W-HALF_W]
+  };
+
+  // Add the four partial products in each field, the low field keeping its carries
   always @(posedge clk) begin
-    term_re_low_reg <= {1'b0, prod_rr_reg[PART_W-1:0]} + {1'b0, ~prod_ii_reg[PART_W-1:0]} + 1'b1;
-    term_im_low_reg <= {1'b0, prod_ri_reg[PART_W-1:0]} + {1'b0, prod_ir_reg[PART_W-1:0]};
-    rr_high_reg     <= prod_rr_reg[PROD_W-1:PART_W];
-    ii_high_reg     <= prod_ii_reg[PROD_W-1:PART_W];
-    ri_high_reg     <= prod_ri_reg[PROD_W-1:PART_W];
-    ir_high_reg     <= prod_ir_reg[PROD_W-1:PART_W];
+    term_re_low_reg  <= {2'b00, rr_low_field} + {2'b00, rr_high_field} + {2'b00, ~ii_low_field} +
+        {2'b00, ~ii_high_field} + NEGATE_BOTH;
+    term_im_low_reg  <= {2'b00, ri_low_field} + {2'b00, ri_high_field} + {2'b00, ir_low_field} +
+        {2'b00, ir_high_field};
+    term_re_high_reg <= rr_low_top + rr_high_top + ~ii_low_top + ~ii_high_top;
+    term_im_high_reg <= ri_low_top + ri_high_top + ir_low_top + ir_high_top;
   end
 
-  // Add the high product halves and accumulate the low part
+  // Accumulate the low field and add the term's carries to its high field
   assign acc_re_low_next = {1'b0, first_reg[1] ? {PART_W{1'b0}} : acc_re_low_reg} +
       {1'b0, term_re_low_reg[PART_W-1:0]};
   assign acc_im_low_next = {1'b0, first_reg[1] ? {PART_W{1'b0}} : acc_im_low_reg} +
       {1'b0, term_im_low_reg[PART_W-1:0]};
 
   always @(posedge clk) begin
-    term_re_high_reg <= {{8{rr_high_reg[15]}}, rr_high_reg} + ~{{8{ii_high_reg[15]}}, ii_high_reg} +
-        {{(PART_W - 1) {1'b0}}, term_re_low_reg[PART_W]};
-    term_im_high_reg <= {{8{ri_high_reg[15]}}, ri_high_reg} + {{8{ir_high_reg[15]}}, ir_high_reg} +
-        {{(PART_W - 1) {1'b0}}, term_im_low_reg[PART_W]};
+    term_re_top_reg <= term_re_high_reg + {{(PART_W - 2) {1'b0}}, term_re_low_reg[PART_W+1:PART_W]};
+    term_im_top_reg <= term_im_high_reg + {{(PART_W - 2) {1'b0}}, term_im_low_reg[PART_W+1:PART_W]};
     if (valid_reg[1]) begin
       acc_re_low_reg   <= acc_re_low_next[PART_W-1:0];
       acc_im_low_reg   <= acc_im_low_next[PART_W-1:0];
@@ -155,9 +225,9 @@ module brk_bf_mac #(
   end
 
   // Accumulate the high part with the carry from the low part
-  assign acc_re_high_next = (first_reg[2] ? {PART_W{1'b0}} : acc_re_high_reg) + term_re_high_reg +
+  assign acc_re_high_next = (first_reg[2] ? {PART_W{1'b0}} : acc_re_high_reg) + term_re_top_reg +
       {{(PART_W - 1) {1'b0}}, acc_re_carry_reg};
-  assign acc_im_high_next = (first_reg[2] ? {PART_W{1'b0}} : acc_im_high_reg) + term_im_high_reg +
+  assign acc_im_high_next = (first_reg[2] ? {PART_W{1'b0}} : acc_im_high_reg) + term_im_top_reg +
       {{(PART_W - 1) {1'b0}}, acc_im_carry_reg};
 
   always @(posedge clk) begin
