@@ -474,7 +474,8 @@ middle of a ramp therefore never stalls the timeline.
 Acquisition needs one of the two chirp banks. A bank is busy from the start
 of its acquisition until its read-out ends. If no bank is free when a strobe
 is accepted, the slot becomes a gap (OVERRUN). The strobe still re-centres the
-timeline, and the ramp's samples are discarded.
+timeline, no acquisition begins, and the ramp's sample sets are discarded and
+counted as STRAY.
 
 A sample set that arrives while the timeline is anchored and no acquisition
 is in progress is discarded and counted as STRAY. In a cycle with both a
@@ -494,8 +495,10 @@ strobe ends the run. When a run reaches the length given by ``REANCHOR``, the
 timeline re-anchors on its last strobe: if the TX index of the oldest
 unresolved slot k matches, slot k accepts the strobe; otherwise slot k becomes
 a gap (REANCHOR) and slot k+1 accepts it. Expected times then follow from this
-strobe. Slots skipped while the front end was off the timeline were already
-gaps (MISSING), so later chirps keep their slow-time positions.
+strobe. The re-anchoring strobe is itself stray, so it counts as EARLY as well
+as REANCHOR. Slots skipped while the front end was off the timeline were
+already gaps (MISSING), so later chirps keep their slow-time positions.
+Strobes in the cycle in which the run starts are ignored.
 
 Gaps
 ~~~~
