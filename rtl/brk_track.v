@@ -5,45 +5,363 @@ module brk_track #(
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire                                        clk,
-    input  wire                                        rst_n,
-    input  wire                                        hop_evt_valid,
-    input  wire                                        hop_evt_start,
-    input  wire [31:0]                                 hop_evt_hop,
-    input  wire                                        hop_evt_last_gap,
-    input  wire [196+17*NUM_SLOTS-1:0]                 hop_evt_cfg,
-    input  wire                                        swap_req,
-    output wire                                        swap_ack,
-    output wire [26*NUM_SLOTS-1:0]                     track_table,
-    input  wire                                        bf_sample_valid,
-    input  wire                                        bf_sample_last,
-    input  wire                                        bf_sample_gap,
-    output wire                                        cv_release,
-    output wire                                        trk_cv_rd_en,
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire                                         hop_evt_valid,
+    input  wire                                         hop_evt_start,
+    input  wire [                                 31:0] hop_evt_hop,
+    input  wire                                         hop_evt_last_gap,
+    input  wire [                 196+17*NUM_SLOTS-1:0] hop_evt_cfg,
+    input  wire                                         swap_req,
+    output wire                                         swap_ack,
+    output wire [                     26*NUM_SLOTS-1:0] track_table,
+    input  wire                                         bf_sample_valid,
+    input  wire                                         bf_sample_last,
+    input  wire                                         bf_sample_gap,
+    output wire                                         cv_release,
+    output wire                                         trk_cv_rd_en,
     output wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
-    input  wire [47:0]                                 cv_rd_data,
-    output wire                                        hp_rd_en,
-    output wire                                        hp_rd_bank,
-    output wire [$clog2(SAMPLES_PER_RAMP)-2:0]         hp_rd_addr,
-    input  wire [55:0]                                 hp_rd_data,
-    input  wire                                        hp_done_valid,
-    input  wire [31:0]                                 hp_done_hop,
-    input  wire                                        hp_done_last_gap,
-    output wire [1:0]                                  hp_bank_busy,
-    input  wire [NUM_SLOTS-1:0]                        slot_held,
-    input  wire                                        decisions_done,
-    output wire                                        busy
+    input  wire [                                 47:0] cv_rd_data,
+    output wire                                         hp_rd_en,
+    output wire                                         hp_rd_bank,
+    output wire [         $clog2(SAMPLES_PER_RAMP)-2:0] hp_rd_addr,
+    input  wire [                                 55:0] hp_rd_data,
+    input  wire                                         hp_done_valid,
+    input  wire [                                 31:0] hp_done_hop,
+    input  wire                                         hp_done_last_gap,
+    output wire [                                  1:0] hp_bank_busy,
+    input  wire [                        NUM_SLOTS-1:0] slot_held,
+    input  wire                                         decisions_done,
+    output wire                                         busy
 );
 
-  assign swap_ack       = 1'b0;
-  assign track_table    = {(26 * NUM_SLOTS) {1'b0}};
-  assign cv_release     = 1'b0;
-  assign trk_cv_rd_en   = 1'b0;
-  assign trk_cv_rd_addr = {$clog2(2 * NUM_TX * SAMPLES_PER_RAMP) {1'b0}};
-  assign hp_rd_en       = 1'b0;
-  assign hp_rd_bank     = 1'b0;
-  assign hp_rd_addr     = {($clog2(SAMPLES_PER_RAMP) - 1) {1'b0}};
-  assign hp_bank_busy   = 2'b00;
-  assign busy           = 1'b0;
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam RANGE_W = 8;
+  localparam SPAN_W = 4;
+  localparam FIELD_ANGLE_W = 4;
+  localparam COUNT_W = 4;
+  localparam STATE_W = 2;
+
+  // Tracked slot states
+  localparam [STATE_W-1:0] TS_FREE = 2'd0;
+  localparam [STATE_W-1:0] TS_TENTATIVE = 2'd1;
+  localparam [STATE_W-1:0] TS_LIVE = 2'd2;
+
+  // Phases of the closed hop
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PH_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PH_POWER = 3'd1;
+  localparam [PHASE_W-1:0] PH_SCAN = 3'd2;
+  localparam [PHASE_W-1:0] PH_DECIDE = 3'd3;
+  localparam [PHASE_W-1:0] PH_ASSOC = 3'd4;
+  localparam [PHASE_W-1:0] PH_READY = 3'd5;
+
+  localparam [SPAN_W-1:0] FREE_SPAN = 4'd1;
+
+  // Closed hop: its per-hop set and progress
+  reg  [              HOP_CFG_W-1:0] cfg_reg;
+  reg                                run_reg;
+  reg  [                PHASE_W-1:0] phase_reg;
+  reg                                decided_reg;
+  reg                                last_sample_reg;
+  reg  [                        1:0] bank_busy_reg;
+  reg                                release_reg;
+  reg                                ack_reg;
+
+  wire                               run_start = hop_evt_valid & hop_evt_start;
+  wire                               hop_end = hop_evt_valid & ~hop_evt_start;
+  wire                               run_next = hop_evt_cfg[HC_TRACK_EN] & ~hop_evt_last_gap;
+  wire                               track_en = cfg_reg[HC_TRACK_EN];
+  wire [                COUNT_W-1:0] birth_count = cfg_reg[HC_BIRTH_LSB+:COUNT_W];
+  wire [                COUNT_W-1:0] death_count = cfg_reg[HC_DEATH_LSB+:COUNT_W];
+  wire [                 SPAN_W-1:0] default_span = cfg_reg[HC_SPAN_LSB+:SPAN_W];
+
+  // Tracker core hand-off
+  wire                               core_start;
+  wire                               core_power_read;
+  wire                               core_vectors_read;
+  wire                               core_scan_done;
+  wire                               core_assoc_start;
+  wire                               core_assoc_done;
+  wire [              NUM_SLOTS-1:0] core_assigned;
+  wire [              NUM_SLOTS-1:0] core_claimed;
+  wire [      NUM_SLOTS*RANGE_W-1:0] core_det_range;
+  wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] core_det_angle;
+  wire                               core_busy;
+
+  // Swap handshake; a request with no closed hop outstanding is the hop 0 swap
+  wire                               table_ready = (phase_reg == PH_READY) | (phase_reg == PH_IDLE);
+  wire                               apply_swap = ack_reg & (phase_reg == PH_READY);
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      ack_reg <= 1'b0;
+    end else begin
+      ack_reg <= swap_req & table_ready & ~ack_reg;
+    end
+  end
+
+  assign swap_ack         = ack_reg;
+
+  // Phase of the closed hop
+  assign core_start       = (phase_reg == PH_POWER) & hp_done_valid;
+  assign core_assoc_start = (phase_reg == PH_DECIDE) & decided_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      phase_reg <= PH_IDLE;
+    end else begin
+      case (phase_reg)
+        PH_IDLE:   if (hop_end) phase_reg <= run_next ? PH_POWER : PH_READY;
+        PH_POWER:  if (hp_done_valid) phase_reg <= PH_SCAN;
+        PH_SCAN:   if (core_scan_done) phase_reg <= PH_DECIDE;
+        PH_DECIDE: if (decided_reg) phase_reg <= PH_ASSOC;
+        PH_ASSOC:  if (core_assoc_done) phase_reg <= PH_READY;
+        PH_READY:  if (apply_swap) phase_reg <= PH_IDLE;
+        default:   phase_reg <= PH_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hop_end) begin
+      cfg_reg <= hop_evt_cfg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      run_reg         <= 1'b0;
+      decided_reg     <= 1'b0;
+      last_sample_reg <= 1'b0;
+    end else if (hop_end) begin
+      run_reg         <= run_next;
+      decided_reg     <= 1'b0;
+      last_sample_reg <= 1'b0;
+    end else begin
+      if (decisions_done) decided_reg <= 1'b1;
+      if (bf_sample_valid & bf_sample_last) last_sample_reg <= 1'b1;
+    end
+  end
+
+  // Power bank held from its hop-power done until the tracker has read it
+  reg power_bank_reg;
+
+  always @(posedge clk) begin
+    if (core_start) power_bank_reg <= hp_done_hop[0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      bank_busy_reg <= 2'b00;
+    end else if (core_start) begin
+      bank_busy_reg[hp_done_hop[0]] <= 1'b1;
+    end else if (core_power_read) begin
+      bank_busy_reg <= 2'b00;
+    end
+  end
+
+  assign hp_bank_busy = bank_busy_reg;
+
+  // Channel vectors released per sample, after the tracker's reads at a hop's end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_reg <= 1'b0;
+    end else begin
+      release_reg <= (bf_sample_valid & ~(bf_sample_last & run_reg)) | core_vectors_read;
+    end
+  end
+
+  assign cv_release = release_reg;
+
+  // Tracker without a detector: the power bank and channel vectors are released
+  // at once, and association assigns nothing, so tracked slots coast.
+  reg assoc_reg;
+  reg scan_reg;
+  reg vectors_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      scan_reg    <= 1'b0;
+      vectors_reg <= 1'b0;
+      assoc_reg   <= 1'b0;
+    end else begin
+      scan_reg    <= core_start | (scan_reg & ~core_scan_done);
+      vectors_reg <= core_vectors_read;
+      assoc_reg   <= core_assoc_start;
+    end
+  end
+
+  assign core_power_read   = scan_reg & bank_busy_reg != 2'b00;
+  assign core_vectors_read = scan_reg & last_sample_reg & ~vectors_reg;
+  assign core_scan_done    = vectors_reg;
+  assign core_assoc_done   = assoc_reg;
+  assign core_assigned     = {NUM_SLOTS{1'b0}};
+  assign core_claimed      = {NUM_SLOTS{1'b0}};
+  assign core_det_range    = {(NUM_SLOTS * RANGE_W) {1'b0}};
+  assign core_det_angle    = {(NUM_SLOTS * FIELD_ANGLE_W) {1'b0}};
+  assign core_busy         = scan_reg | assoc_reg;
+  assign hp_rd_en          = 1'b0;
+  assign hp_rd_bank        = power_bank_reg;
+  assign hp_rd_addr        = {BIN_W{1'b0}};
+  assign trk_cv_rd_en      = 1'b0;
+  assign trk_cv_rd_addr    = {CV_AW{1'b0}};
+
+  // Slots
+  genvar slot;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot
+      localparam SC = HC_SLOT_LSB + slot * SLOT_CFG_W;
+
+      reg  [         TT_W-1:0] entry_reg;
+      reg  [      STATE_W-1:0] state_reg;
+      reg  [      RANGE_W-1:0] range_reg;
+      reg  [       SPAN_W-1:0] span_reg;
+      reg  [FIELD_ANGLE_W-1:0] angle_reg;
+      reg  [      COUNT_W-1:0] hits_reg;
+      reg  [      COUNT_W-1:0] misses_reg;
+
+      wire [        GEN_W-1:0] gen = entry_reg[TT_GEN_LSB+:GEN_W];
+
+      // Run-start entry from the run-start set
+      wire                     start_manual = hop_evt_cfg[SC+SC_MANUAL];
+      wire [         TT_W-1:0] start_entry;
+
+      assign start_entry[TT_LIVE] = start_manual;
+      assign start_entry[TT_MANUAL] = start_manual;
+      assign start_entry[TT_GEN_LSB+:GEN_W] = gen + 1'b1;
+      assign start_entry[TT_RANGE_LSB+:RANGE_W] =
+          start_manual ? hop_evt_cfg[SC+SC_RANGE_LSB+:RANGE_W] : {RANGE_W{1'b0}};
+      assign start_entry[TT_SPAN_LSB+:SPAN_W] =
+          start_manual ? hop_evt_cfg[SC+SC_SPAN_LSB+:SPAN_W] : FREE_SPAN;
+      assign start_entry[TT_ANGLE_LSB+:FIELD_ANGLE_W] =
+          start_manual ? hop_evt_cfg[SC+SC_ANGLE_LSB+:FIELD_ANGLE_W] : {FIELD_ANGLE_W{1'b0}};
+
+      // Tracker update
+      wire held = slot_held[slot];
+      wire assigned = core_assigned[slot];
+      wire claimed = core_claimed[slot];
+      wire [RANGE_W-1:0] det_range = core_det_range[slot*RANGE_W+:RANGE_W];
+      wire [FIELD_ANGLE_W-1:0] det_angle = core_det_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W];
+      wire [SPAN_W-1:0] move_span = (state_reg == TS_FREE) ? default_span : span_reg;
+      wire [RANGE_W-1:0] span_wide = {{(RANGE_W - SPAN_W) {1'b0}}, move_span};
+      wire [RANGE_W-1:0] half_span = span_wide >> 1;
+      wire [RANGE_W:0] moved_diff = {1'b0, det_range} - {1'b0, half_span};
+      wire [          RANGE_W-1:0] moved_start =
+          moved_diff[RANGE_W] ? {RANGE_W{1'b0}} : moved_diff[RANGE_W-1:0];
+      wire [COUNT_W-1:0] hits_plus = hits_reg + 1'b1;
+      wire [COUNT_W-1:0] misses_plus = misses_reg + 1'b1;
+      reg [STATE_W-1:0] state_next;
+      reg [RANGE_W-1:0] range_next;
+      reg [SPAN_W-1:0] span_next;
+      reg [FIELD_ANGLE_W-1:0] angle_next;
+      reg [COUNT_W-1:0] hits_next;
+      reg [COUNT_W-1:0] misses_next;
+
+      always @* begin
+        state_next  = state_reg;
+        range_next  = range_reg;
+        span_next   = span_reg;
+        angle_next  = angle_reg;
+        hits_next   = hits_reg;
+        misses_next = misses_reg;
+        case (state_reg)
+          TS_LIVE: begin
+            if (assigned & ~held) begin
+              range_next  = moved_start;
+              angle_next  = det_angle;
+              misses_next = {COUNT_W{1'b0}};
+            end else if (~assigned & ~held) begin
+              misses_next = misses_plus;
+              if (misses_plus >= death_count) state_next = TS_FREE;
+            end
+          end
+          TS_TENTATIVE: begin
+            if (assigned) begin
+              hits_next  = hits_plus;
+              range_next = moved_start;
+              angle_next = det_angle;
+              if (hits_plus >= birth_count) state_next = TS_LIVE;
+            end else begin
+              state_next = TS_FREE;
+            end
+          end
+          default: begin
+            if (claimed) begin
+              state_next  = TS_TENTATIVE;
+              range_next  = moved_start;
+              span_next   = default_span;
+              angle_next  = det_angle;
+              hits_next   = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+              misses_next = {COUNT_W{1'b0}};
+            end
+          end
+        endcase
+      end
+
+      // Next hop's entry from the closed hop's set
+      wire manual = cfg_reg[SC+SC_MANUAL];
+      wire kept = ~manual & track_en;
+      wire live = manual | (kept & (state_reg == TS_LIVE));
+      wire placed = manual | (kept & (state_reg != TS_FREE));
+      wire [          RANGE_W-1:0] entry_range =
+          manual ? cfg_reg[SC+SC_RANGE_LSB+:RANGE_W] : placed ? range_reg : {RANGE_W{1'b0}};
+      wire [           SPAN_W-1:0] entry_span =
+          manual ? cfg_reg[SC+SC_SPAN_LSB+:SPAN_W] : placed ? span_reg : FREE_SPAN;
+      wire [    FIELD_ANGLE_W-1:0] entry_angle =
+          manual ? cfg_reg[SC+SC_ANGLE_LSB+:FIELD_ANGLE_W] : placed ? angle_reg :
+          {FIELD_ANGLE_W{1'b0}};
+      wire                         moved =
+          (entry_range != entry_reg[TT_RANGE_LSB+:RANGE_W]) |
+          (entry_span != entry_reg[TT_SPAN_LSB+:SPAN_W]) |
+          (entry_angle != entry_reg[TT_ANGLE_LSB+:FIELD_ANGLE_W]);
+      wire                         renew = (live != entry_reg[TT_LIVE]) |
+          (manual != entry_reg[TT_MANUAL]) | (manual & moved);
+      wire [TT_W-1:0] swap_entry;
+
+      assign swap_entry[TT_LIVE] = live;
+      assign swap_entry[TT_MANUAL] = manual;
+      assign swap_entry[TT_GEN_LSB+:GEN_W] = renew ? gen + 1'b1 : gen;
+      assign swap_entry[TT_RANGE_LSB+:RANGE_W] = entry_range;
+      assign swap_entry[TT_SPAN_LSB+:SPAN_W] = entry_span;
+      assign swap_entry[TT_ANGLE_LSB+:FIELD_ANGLE_W] = entry_angle;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          entry_reg <= {TT_W{1'b0}};
+        end else if (run_start) begin
+          entry_reg <= start_entry;
+        end else if (apply_swap) begin
+          entry_reg <= swap_entry;
+        end
+      end
+
+      // Free slots hold range 0, span 1 and angle 0
+      always @(posedge clk) begin
+        if (!rst_n || run_start || (apply_swap & ~kept) ||
+            (core_assoc_done & (state_next == TS_FREE))) begin
+          state_reg  <= TS_FREE;
+          range_reg  <= {RANGE_W{1'b0}};
+          span_reg   <= FREE_SPAN;
+          angle_reg  <= {FIELD_ANGLE_W{1'b0}};
+          hits_reg   <= {COUNT_W{1'b0}};
+          misses_reg <= {COUNT_W{1'b0}};
+        end else if (core_assoc_done & ~manual) begin
+          state_reg  <= state_next;
+          range_reg  <= range_next;
+          span_reg   <= span_next;
+          angle_reg  <= angle_next;
+          hits_reg   <= hits_next;
+          misses_reg <= misses_next;
+        end
+      end
+
+      assign track_table[slot*TT_W+:TT_W] = entry_reg;
+    end
+  endgenerate
+
+  assign busy = (phase_reg != PH_IDLE) | core_busy | release_reg | ack_reg;
 
 endmodule

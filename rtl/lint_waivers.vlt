@@ -18,3 +18,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_stft.v" -match "*'hop_evt_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'hop_evt_cfg'*"
 // The spread subtracts floor(c16^2 / 16), so the four low bits of the square are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'square_reg'*"
+
+// The tracker works on the hop of the hop-end event it captured: it needs only
+// the parity of the hop-power done, and the gap flags repeat the hop-end
+// event's, which the bound checker compares
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hop_evt_hop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_hop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_last_gap'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'bf_sample_gap'*"
+// Read data of the hop power and channel vectors is taken by the detector
+// stage of the tracker, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'cv_rd_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_rd_data'*"

@@ -1,0 +1,436 @@
+// Track table and tracker unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_track #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+);
+
+  localparam N = SAMPLES_PER_RAMP;
+  localparam B = N / 2;
+  localparam C = 4 * NUM_TX;
+  localparam S = NUM_SLOTS;
+  localparam BIN_W = $clog2(N) - 1;
+  localparam CV_AW = $clog2(2 * NUM_TX * N);
+  localparam CFG_W = 196 + 17 * S;
+  localparam int CYCLE_BUDGET = 300000;
+
+  // Per-hop set fields
+  localparam HC_TRACK_EN = 0;
+  localparam HC_MAX_DET_LSB = 1;
+  localparam HC_GUARD_LSB = 5;
+  localparam HC_TRAIN_LSB = 9;
+  localparam HC_SCALE_LSB = 13;
+  localparam HC_GATE_R_LSB = 21;
+  localparam HC_GATE_A_LSB = 29;
+  localparam HC_BIRTH_LSB = 33;
+  localparam HC_DEATH_LSB = 37;
+  localparam HC_SPAN_LSB = 41;
+  localparam HC_SLOT_LSB = 196;
+  localparam SC_MANUAL = 0;
+  localparam SC_RANGE_LSB = 1;
+  localparam SC_SPAN_LSB = 9;
+  localparam SC_ANGLE_LSB = 13;
+  localparam SLOT_CFG_W = 17;
+
+  // Track table fields
+  localparam TT_LIVE = 0;
+  localparam TT_MANUAL = 1;
+  localparam TT_GEN_LSB = 2;
+  localparam TT_RANGE_LSB = 10;
+  localparam TT_SPAN_LSB = 18;
+  localparam TT_ANGLE_LSB = 22;
+  localparam TT_W = 26;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic hop_evt_valid = 1'b0;
+  logic hop_evt_start = 1'b0;
+  logic [31:0] hop_evt_hop = '0;
+  logic hop_evt_last_gap = 1'b0;
+  logic [CFG_W-1:0] hop_evt_cfg = '0;
+  logic swap_req = 1'b0;
+  logic swap_ack;
+  logic [TT_W*S-1:0] track_table;
+  logic bf_sample_valid = 1'b0;
+  logic bf_sample_last = 1'b0;
+  logic bf_sample_gap = 1'b0;
+  logic cv_release;
+  logic trk_cv_rd_en;
+  logic [CV_AW-1:0] trk_cv_rd_addr;
+  logic [47:0] cv_rd_data;
+  logic hp_rd_en;
+  logic hp_rd_bank;
+  logic [BIN_W-1:0] hp_rd_addr;
+  logic [55:0] hp_rd_data;
+  logic hp_done_valid = 1'b0;
+  logic [31:0] hp_done_hop = '0;
+  logic hp_done_last_gap = 1'b0;
+  logic [1:0] hp_bank_busy;
+  logic [S-1:0] slot_held = '0;
+  logic decisions_done = 1'b0;
+  logic busy;
+
+  brk_track #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hop_evt_valid   (hop_evt_valid),
+      .hop_evt_start   (hop_evt_start),
+      .hop_evt_hop     (hop_evt_hop),
+      .hop_evt_last_gap(hop_evt_last_gap),
+      .hop_evt_cfg     (hop_evt_cfg),
+      .swap_req        (swap_req),
+      .swap_ack        (swap_ack),
+      .track_table     (track_table),
+      .bf_sample_valid (bf_sample_valid),
+      .bf_sample_last  (bf_sample_last),
+      .bf_sample_gap   (bf_sample_gap),
+      .cv_release      (cv_release),
+      .trk_cv_rd_en    (trk_cv_rd_en),
+      .trk_cv_rd_addr  (trk_cv_rd_addr),
+      .cv_rd_data      (cv_rd_data),
+      .hp_rd_en        (hp_rd_en),
+      .hp_rd_bank      (hp_rd_bank),
+      .hp_rd_addr      (hp_rd_addr),
+      .hp_rd_data      (hp_rd_data),
+      .hp_done_valid   (hp_done_valid),
+      .hp_done_hop     (hp_done_hop),
+      .hp_done_last_gap(hp_done_last_gap),
+      .hp_bank_busy    (hp_bank_busy),
+      .slot_held       (slot_held),
+      .decisions_done  (decisions_done),
+      .busy            (busy)
+  );
+
+  always #1 clk = ~clk;
+
+  int cycle = 0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= CYCLE_BUDGET) begin
+      $display("FAIL: cycle budget of %0d cycles used up", CYCLE_BUDGET);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $error("%s", what);
+  endtask
+
+  // Hop-power banks and channel vectors, read with the clutter filter's latency
+  logic [55:0] power_mem[2][B];
+  logic [47:0] vector_mem[C*B];
+  logic hp_pipe_en = 1'b0;
+  logic hp_pipe_bank;
+  logic [BIN_W-1:0] hp_pipe_addr;
+  logic cv_pipe_en = 1'b0;
+  logic [CV_AW-1:0] cv_pipe_addr;
+
+  always @(posedge clk) begin
+    hp_pipe_en   <= hp_rd_en;
+    hp_pipe_bank <= hp_rd_bank;
+    hp_pipe_addr <= hp_rd_addr;
+    if (hp_pipe_en) hp_rd_data <= power_mem[hp_pipe_bank][hp_pipe_addr];
+    cv_pipe_en   <= trk_cv_rd_en;
+    cv_pipe_addr <= trk_cv_rd_addr;
+    if (cv_pipe_en) cv_rd_data <= vector_mem[cv_pipe_addr];
+  end
+
+  // Reference model of the track table, written from the specification
+  typedef struct {
+    bit live;
+    bit manual;
+    int gen;
+    int range_start;
+    int span;
+    int angle;
+  } entry_t;
+
+  typedef struct {
+    int state;
+    int range_start;
+    int span;
+    int angle;
+    int hits;
+    int misses;
+  } tracked_t;
+
+  localparam int FREE = 0;
+  localparam int TENTATIVE = 1;
+  localparam int LIVE = 2;
+
+  entry_t   table_model[S];
+  tracked_t slot_model [S];
+
+  function automatic logic [TT_W-1:0] pack_entry(input entry_t entry);
+    logic [TT_W-1:0] bits;
+    bits = '0;
+    bits[TT_LIVE] = entry.live;
+    bits[TT_MANUAL] = entry.manual;
+    bits[TT_GEN_LSB+:8] = entry.gen[7:0];
+    bits[TT_RANGE_LSB+:8] = entry.range_start[7:0];
+    bits[TT_SPAN_LSB+:4] = entry.span[3:0];
+    bits[TT_ANGLE_LSB+:4] = entry.angle[3:0];
+    return bits;
+  endfunction
+
+  function automatic logic [TT_W*S-1:0] model_table();
+    logic [TT_W*S-1:0] bits;
+    for (int i = 0; i < S; i++) bits[i*TT_W+:TT_W] = pack_entry(table_model[i]);
+    return bits;
+  endfunction
+
+  function automatic int cfg_field(input logic [CFG_W-1:0] cfg, input int lsb, input int width);
+    int value;
+    value = 0;
+    for (int b = 0; b < width; b++) value |= int'(cfg[lsb+b]) << b;
+    return value;
+  endfunction
+
+  function automatic int signed4(input int value);
+    return (value >= 8) ? value - 16 : value;
+  endfunction
+
+  function automatic void clear_tracked(input int i);
+    slot_model[i] = '{state: FREE, range_start: 0, span: 1, angle: 0, hits: 0, misses: 0};
+  endfunction
+
+  function automatic void model_run_start(input logic [CFG_W-1:0] cfg);
+    for (int i = 0; i < S; i++) begin
+      int sc;
+      sc = HC_SLOT_LSB + i * SLOT_CFG_W;
+      clear_tracked(i);
+      table_model[i].gen = (table_model[i].gen + 1) % 256;
+      table_model[i].live = cfg[sc+SC_MANUAL];
+      table_model[i].manual = cfg[sc+SC_MANUAL];
+      if (cfg[sc+SC_MANUAL]) begin
+        table_model[i].range_start = cfg_field(cfg, sc + SC_RANGE_LSB, 8);
+        table_model[i].span = cfg_field(cfg, sc + SC_SPAN_LSB, 4);
+        table_model[i].angle = cfg_field(cfg, sc + SC_ANGLE_LSB, 4);
+      end else begin
+        table_model[i].range_start = 0;
+        table_model[i].span = 1;
+        table_model[i].angle = 0;
+      end
+    end
+  endfunction
+
+  // Table for the next hop from the closed hop's set and the tracker state
+  function automatic void model_swap(input logic [CFG_W-1:0] cfg);
+    bit track_en;
+    track_en = cfg[HC_TRACK_EN];
+    for (int i = 0; i < S; i++) begin
+      entry_t next;
+      int sc;
+      sc = HC_SLOT_LSB + i * SLOT_CFG_W;
+      next.manual = cfg[sc+SC_MANUAL];
+      if (next.manual) begin
+        clear_tracked(i);
+        next.live = 1'b1;
+        next.range_start = cfg_field(cfg, sc + SC_RANGE_LSB, 8);
+        next.span = cfg_field(cfg, sc + SC_SPAN_LSB, 4);
+        next.angle = cfg_field(cfg, sc + SC_ANGLE_LSB, 4);
+      end else begin
+        if (!track_en) clear_tracked(i);
+        next.live = slot_model[i].state == LIVE;
+        next.range_start = slot_model[i].range_start;
+        next.span = slot_model[i].span;
+        next.angle = slot_model[i].angle;
+      end
+      next.gen = table_model[i].gen;
+      if (next.live != table_model[i].live || next.manual != table_model[i].manual ||
+          (next.manual && (next.range_start != table_model[i].range_start ||
+                           next.span != table_model[i].span ||
+                           next.angle != table_model[i].angle)))
+        next.gen = (next.gen + 1) % 256;
+      table_model[i] = next;
+    end
+  endfunction
+
+  // Random per-hop set
+  function automatic logic [CFG_W-1:0] random_cfg(input bit track_en, input int manual_rate);
+    logic [CFG_W-1:0] cfg;
+    cfg = '0;
+    cfg[HC_TRACK_EN] = track_en;
+    cfg[HC_MAX_DET_LSB+:4] = 4'($urandom_range(1, 8));
+    cfg[HC_GUARD_LSB+:4] = 4'($urandom_range(0, 7));
+    cfg[HC_TRAIN_LSB+:4] = 4'($urandom_range(1, 15));
+    cfg[HC_SCALE_LSB+:8] = 8'($urandom_range(16, 255));
+    cfg[HC_GATE_R_LSB+:8] = 8'($urandom_range(0, 12));
+    cfg[HC_GATE_A_LSB+:4] = 4'($urandom_range(0, 3));
+    cfg[HC_BIRTH_LSB+:4] = 4'($urandom_range(1, 4));
+    cfg[HC_DEATH_LSB+:4] = 4'($urandom_range(1, 4));
+    cfg[HC_SPAN_LSB+:4] = 4'($urandom_range(1, 8));
+    for (int i = 0; i < S; i++) begin
+      int sc;
+      sc = HC_SLOT_LSB + i * SLOT_CFG_W;
+      cfg[sc+SC_MANUAL] = $urandom_range(0, 99) < manual_rate;
+      cfg[sc+SC_RANGE_LSB+:8] = 8'($urandom_range(0, B - 1));
+      cfg[sc+SC_SPAN_LSB+:4] = 4'($urandom_range(1, 8));
+      cfg[sc+SC_ANGLE_LSB+:4] = 4'($urandom_range(0, C - 1) - C / 2);
+    end
+    return cfg;
+  endfunction
+
+  // The table may change only at the end of an ack cycle or at the run start
+  logic [TT_W*S-1:0] table_before;
+  logic change_allowed = 1'b1;
+  int acks = 0;
+  int gen_advances = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (track_table !== table_before && !change_allowed)
+        fail($sformatf("track table changed at cycle %0d without a swap", cycle));
+      table_before   = track_table;
+      change_allowed = swap_ack || (hop_evt_valid && hop_evt_start);
+      if (swap_ack) acks++;
+    end
+  end
+
+  // Channel-vector releases: one for each sample
+  int samples_sent = 0;
+  int releases = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && cv_release) begin
+      releases++;
+      if (releases > samples_sent) fail("channel vectors released ahead of their sample");
+    end
+  end
+
+  task automatic pulse_run_start(input logic [CFG_W-1:0] cfg);
+    hop_evt_valid = 1'b1;
+    hop_evt_start = 1'b1;
+    hop_evt_hop = 0;
+    hop_evt_last_gap = 1'b0;
+    hop_evt_cfg = cfg;
+    @(negedge clk);
+    hop_evt_valid = 1'b0;
+    hop_evt_start = 1'b0;
+    model_run_start(cfg);
+  endtask
+
+  task automatic swap_for_hop(input int hop, input bit pending, input logic [CFG_W-1:0] cfg);
+    int waited;
+    swap_req = 1'b1;
+    waited   = 0;
+    while (!swap_ack) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail($sformatf("no swap ack for hop %0d", hop));
+        break;
+      end
+    end
+    @(negedge clk);
+    swap_req = 1'b0;
+    if (pending) model_swap(cfg);
+    if (track_table !== model_table())
+      fail($sformatf(
+           "table after the swap for hop %0d: %h, expected %h", hop, track_table, model_table()));
+  endtask
+
+  // One hop: samples, hop-end event, hop-power done and decisions
+  task automatic run_hop(input int hop, input logic [CFG_W-1:0] cfg, input bit last_gap);
+    for (int m = 0; m < 16; m++) begin
+      repeat ($urandom_range(2, 12)) @(negedge clk);
+      if (m == 15) begin
+        hop_evt_valid = 1'b1;
+        hop_evt_hop = hop;
+        hop_evt_last_gap = last_gap;
+        hop_evt_cfg = cfg;
+        @(negedge clk);
+        hop_evt_valid = 1'b0;
+        repeat ($urandom_range(1, 20)) @(negedge clk);
+        hp_done_valid = 1'b1;
+        hp_done_hop = hop;
+        hp_done_last_gap = last_gap;
+        @(negedge clk);
+        hp_done_valid = 1'b0;
+        repeat ($urandom_range(0, 20)) @(negedge clk);
+      end
+      bf_sample_valid = 1'b1;
+      bf_sample_last  = m == 15;
+      bf_sample_gap   = (m == 15) && last_gap;
+      samples_sent++;
+      @(negedge clk);
+      bf_sample_valid = 1'b0;
+      bf_sample_last  = 1'b0;
+      bf_sample_gap   = 1'b0;
+    end
+    repeat ($urandom_range(50, 400)) @(negedge clk);
+    slot_held = S'($urandom());
+    decisions_done = 1'b1;
+    @(negedge clk);
+    decisions_done = 1'b0;
+  endtask
+
+  // Scenario
+  initial begin
+    logic [CFG_W-1:0] cfg;
+    logic [TT_W*S-1:0] old_table;
+    int hops;
+    $display("tb_track: NUM_TX=%0d N=%0d slots=%0d", NUM_TX, N, S);
+    for (int i = 0; i < S; i++) table_model[i] = '{0, 0, 0, 0, 0, 0};
+    foreach (power_mem[bank, bin]) power_mem[bank][bin] = '0;
+    foreach (vector_mem[a]) vector_mem[a] = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Table part: manual slots, reprogramming and the tracker switched on and off
+    for (int run = 0; run < 2; run++) begin
+      cfg = random_cfg(run == 1, 50);
+      $display("run %0d starts", run);
+      pulse_run_start(cfg);
+      @(negedge clk);
+      if (track_table !== model_table())
+        fail($sformatf("run-start table %h, expected %h", track_table, model_table()));
+      hops = 12;
+      for (int hop = 0; hop < hops; hop++) begin
+        logic [CFG_W-1:0] hop_cfg;
+        bit last_gap;
+        old_table = track_table;
+        swap_for_hop(hop, hop > 0, cfg);
+        for (int i = 0; i < S; i++)
+        if (track_table[i*TT_W+TT_GEN_LSB+:8] != old_table[i*TT_W+TT_GEN_LSB+:8]) gen_advances++;
+        // Keep most manual settings and reprogram some, so that both cases occur
+        hop_cfg = $urandom_range(0, 2) == 0 ? random_cfg($urandom_range(0, 1), 50) : cfg;
+        if ($urandom_range(0, 1) == 0) begin
+          int i, sc;
+          i = $urandom_range(0, S - 1);
+          sc = HC_SLOT_LSB + i * SLOT_CFG_W;
+          hop_cfg[sc+SC_RANGE_LSB+:8] = 8'($urandom_range(0, B - 1));
+        end
+        last_gap = $urandom_range(0, 3) == 0;
+        run_hop(hop, hop_cfg, last_gap);
+        cfg = hop_cfg;
+      end
+      swap_for_hop(hops, 1'b1, cfg);
+      repeat (50) @(negedge clk);
+      if (busy) fail("busy after the last swap");
+    end
+
+    if (releases != samples_sent)
+      fail($sformatf("%0d channel-vector releases for %0d samples", releases, samples_sent));
+    $display("%0d swaps, %0d generation advances, %0d releases", acks, gen_advances, releases);
+    if (errors == 0) begin
+      $display("PASS: tb_track");
+    end else begin
+      $display("FAIL: tb_track, %0d errors", errors);
+      $fatal(1, "tb_track failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,99 @@
+// Bracken-RSP tracker and track table checker
+
+module brk_track_checker #(
+    parameter NUM_SLOTS = 8
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    hop_evt_valid,
+    input wire                    hop_evt_start,
+    input wire                    hop_evt_last_gap,
+    input wire                    swap_req,
+    input wire                    swap_ack,
+    input wire [26*NUM_SLOTS-1:0] track_table,
+    input wire                    bf_sample_valid,
+    input wire                    bf_sample_last,
+    input wire                    bf_sample_gap,
+    input wire                    trk_cv_rd_en,
+    input wire                    hp_rd_en,
+    input wire                    hp_rd_bank,
+    input wire                    hp_done_valid,
+    input wire                    hp_done_last_gap,
+    input wire [             1:0] hp_bank_busy,
+    input wire [             2:0] phase_reg,
+    input wire                    run_reg,
+    input wire                    last_sample_reg,
+    input wire                    core_vectors_read
+);
+
+  localparam [2:0] PH_IDLE = 3'd0;
+  localparam [2:0] PH_POWER = 3'd1;
+
+  // Swap handshake and table stability
+  ack_is_a_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |=> !swap_ack);
+
+  ack_answers_request :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |-> $past(swap_req));
+
+  table_changes_only_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !swap_ack && !(hop_evt_valid && hop_evt_start) |=> $stable(
+      track_table
+  ));
+
+  // Hop order
+  hop_end_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hop_evt_valid && !hop_evt_start |-> phase_reg == PH_IDLE);
+
+  power_done_matches_hop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hp_done_valid && phase_reg == PH_POWER |-> !hp_done_last_gap);
+
+  last_sample_gap_matches_hop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_sample_valid && bf_sample_last && run_reg |-> !bf_sample_gap);
+
+  // Reads of shared memories
+  vectors_read_after_last_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_cv_rd_en |-> last_sample_reg);
+
+  power_read_of_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) hp_rd_en |-> hp_bank_busy[hp_rd_bank]);
+
+  one_release_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) core_vectors_read |-> !bf_sample_valid);
+
+  hop_end_gap_flag_known :
+  assert property (@(posedge clk) disable iff (!rst_n) hop_evt_valid |-> !$isunknown(
+      hop_evt_last_gap
+  ));
+
+endmodule
+
+bind brk_track brk_track_checker #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .hop_evt_valid    (hop_evt_valid),
+    .hop_evt_start    (hop_evt_start),
+    .hop_evt_last_gap (hop_evt_last_gap),
+    .swap_req         (swap_req),
+    .swap_ack         (swap_ack),
+    .track_table      (track_table),
+    .bf_sample_valid  (bf_sample_valid),
+    .bf_sample_last   (bf_sample_last),
+    .bf_sample_gap    (bf_sample_gap),
+    .trk_cv_rd_en     (trk_cv_rd_en),
+    .hp_rd_en         (hp_rd_en),
+    .hp_rd_bank       (hp_rd_bank),
+    .hp_done_valid    (hp_done_valid),
+    .hp_done_last_gap (hp_done_last_gap),
+    .hp_bank_busy     (hp_bank_busy),
+    .phase_reg        (phase_reg),
+    .run_reg          (run_reg),
+    .last_sample_reg  (last_sample_reg),
+    .core_vectors_read(core_vectors_read)
+);
