@@ -1,12 +1,14 @@
 # Synthesis of one build of brk_rsp
 #
-# Arguments: file list, output folder. The Liberty files come from the
+# Arguments: file list, output folder, threads, top module (brk_rsp unless
+# given). The Liberty files come from the
 # environment variable SYNTH_LIBS (cells first, macros last, because the first
 # library sets the time unit).
 
 set file_list  [lindex $argv 0]
 set out_dir    [lindex $argv 1]
 set threads    [expr {[llength $argv] > 2 ? [lindex $argv 2] : 4}]
+set top        [expr {[llength $argv] > 3 ? [lindex $argv 3] : "brk_rsp"}]
 file mkdir $out_dir
 
 # Read the libraries
@@ -32,13 +34,13 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
-read_rtl -top brk_rsp -define BRK_MACROS {*}$includes {*}$parameters {*}$sources
-link_design brk_rsp
+set_design_rules -same_polarity
+read_rtl -top $top -define BRK_MACROS {*}$includes {*}$parameters {*}$sources
+link_design $top
 read_sdc syn/constraints.sdc
 
 # Build
 set_thread_count $threads
-set_design_rules -same_polarity
 synthesize -effort 2 -stages $out_dir/stages
 
 # Report
@@ -50,4 +52,4 @@ report_checks -path_count 3
 report_design_area
 report_memories
 report_cell_usage
-write_netlist $out_dir/brk_rsp.v
+write_netlist $out_dir/$top.v

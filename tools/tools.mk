@@ -38,3 +38,10 @@ synth-%:
 	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$*.f $(BUILD_DIR)/synth/$* $(shell nproc) \
 	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
 	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$*/synth.log | head -n 20
+
+# Synthesis of one unit of a build: make synth-unit UNIT=brk_ingest BUILD=small
+synth-unit:
+	@mkdir -p $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)
+	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$(BUILD).f $(BUILD_DIR)/synth/$(BUILD)-$(UNIT) $(shell nproc) $(UNIT) \
+	  > $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log; exit 1; }
+	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log | head -n 20
