@@ -9,37 +9,498 @@ module brk_stft #(
     input  wire                         rst_n,
     input  wire                         hop_evt_valid,
     input  wire                         hop_evt_start,
-    input  wire [196+17*NUM_SLOTS-1:0]  hop_evt_cfg,
+    input  wire [ 196+17*NUM_SLOTS-1:0] hop_evt_cfg,
     input  wire                         bf_hop_valid,
-    input  wire [31:0]                  bf_hop_hop,
-    input  wire [3:0]                   bf_hop_clip,
-    input  wire [58*NUM_SLOTS-1:0]      bf_slot_info,
+    input  wire [                 31:0] bf_hop_hop,
+    input  wire [                  3:0] bf_hop_clip,
+    input  wire [     58*NUM_SLOTS-1:0] bf_slot_info,
     output wire                         ring_rd_en,
     output wire [$clog2(NUM_SLOTS)+6:0] ring_rd_addr,
-    input  wire [48:0]                  ring_rd_data,
+    input  wire [                 48:0] ring_rd_data,
     output wire                         read_done,
     output wire                         col_bin_valid,
-    output wire [31:0]                  col_bin_data,
-    output wire [6:0]                   col_bin_index,
+    output wire [                 31:0] col_bin_data,
+    output wire [                  6:0] col_bin_index,
     output wire                         col_done_valid,
-    output wire [81:0]                  col_info,
+    output wire [                 81:0] col_info,
     input  wire                         col_rd_en,
-    input  wire [1:0]                   col_rd_bank,
-    input  wire [6:0]                   col_rd_addr,
-    output wire [31:0]                  col_rd_data,
+    input  wire [                  1:0] col_rd_bank,
+    input  wire [                  6:0] col_rd_addr,
+    output wire [                 31:0] col_rd_data,
     input  wire                         col_release,
     output wire                         busy
 );
 
-  assign ring_rd_en     = 1'b0;
-  assign ring_rd_addr   = {($clog2(NUM_SLOTS) + 7) {1'b0}};
-  assign read_done      = 1'b0;
-  assign col_bin_valid  = 1'b0;
-  assign col_bin_data   = 32'd0;
-  assign col_bin_index  = 7'd0;
-  assign col_done_valid = 1'b0;
-  assign col_info       = 82'd0;
-  assign col_rd_data    = 32'd0;
-  assign busy           = 1'b0;
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_START = 2'd1;
+  localparam [1:0] ST_READ = 2'd2;
+
+  localparam [1:0] START_LAST = 2'd2;
+  localparam [1:0] LAST_BANK = 2'd2;
+  localparam MAX_W = 24;
+  localparam LENGTH_W = 5;
+  localparam EXP_W = 5;
+  localparam GAPS_W = 8;
+  localparam FILL_W = 8;
+  localparam DESC_INFO_W = COL_INFO_W - 2;
+  localparam DESC_DEPTH = 4;
+  localparam DESC_AW = 2;
+  localparam NUM_BANKS = 3;
+  localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
+  localparam SCALE_STAGES = 4;
+  localparam FFT_OUT_W = 23;
+  localparam POWER_STAGES = 5;
+
+  // Slot information words
+  wire [SLOT_INFO_W-1:0] info_word[0:NUM_SLOTS-1];
+  reg [SLOT_INFO_BUS_W-1:0] info_reg;
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < NUM_SLOTS; slot_index = slot_index + 1) begin : g_info
+      assign info_word[slot_index] = info_reg[slot_index*SLOT_INFO_W+:SLOT_INFO_W];
+    end
+  endgenerate
+
+  // Gap limit of the hop that ended last
+  reg [7:0] cfg_gap_limit_reg;
+  reg [7:0] gap_limit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cfg_gap_limit_reg <= 8'd0;
+    else if (hop_evt_valid | hop_evt_start) cfg_gap_limit_reg <= hop_evt_cfg[HC_GAP_LIM_LSB+:8];
+  end
+
+  // Read sequencer
+  reg  [          1:0] state_reg;
+  reg  [          1:0] state_next;
+  reg  [   SLOT_W-1:0] slot_reg;
+  reg  [   SLOT_W-1:0] slot_next;
+  reg  [STFT_LOG2-1:0] sample_reg;
+  reg  [STFT_LOG2-1:0] sample_next;
+  reg  [          1:0] start_count_reg;
+  reg  [          1:0] start_count_next;
+  reg  [    HOP_W-1:0] hop_reg;
+  reg  [          3:0] clip_reg;
+  reg                  read_done_reg;
+  wire                 hop_accept;
+  wire                 reading;
+  wire                 last_sample;
+  wire                 last_slot;
+  wire                 slot_load;
+
+  assign hop_accept = bf_hop_valid & (state_reg == ST_IDLE);
+  assign reading = (state_reg == ST_READ);
+  assign last_sample = (sample_reg == {STFT_LOG2{1'b1}});
+  assign last_slot = (slot_reg == LAST_SLOT);
+  assign slot_load   = ((state_reg == ST_START) && (start_count_reg == 2'd0)) ||
+      (reading && last_sample && !last_slot);
+
+  always @(*) begin
+    state_next       = state_reg;
+    slot_next        = slot_reg;
+    sample_next      = sample_reg;
+    start_count_next = start_count_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (bf_hop_valid) begin
+          state_next       = ST_START;
+          slot_next        = {SLOT_W{1'b0}};
+          sample_next      = {STFT_LOG2{1'b0}};
+          start_count_next = START_LAST;
+        end
+      end
+      ST_START: begin
+        start_count_next = start_count_reg - 1'b1;
+        if (start_count_reg == 2'd0) state_next = ST_READ;
+      end
+      ST_READ: begin
+        sample_next = sample_reg + 1'b1;
+        if (last_sample) begin
+          slot_next = slot_reg + 1'b1;
+          if (last_slot) state_next = ST_IDLE;
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= ST_IDLE;
+      slot_reg        <= {SLOT_W{1'b0}};
+      sample_reg      <= {STFT_LOG2{1'b0}};
+      start_count_reg <= 2'd0;
+      read_done_reg   <= 1'b0;
+    end else begin
+      state_reg       <= state_next;
+      slot_reg        <= slot_next;
+      sample_reg      <= sample_next;
+      start_count_reg <= start_count_next;
+      read_done_reg   <= reading & last_sample & last_slot;
+    end
+  end
+
+  // Capture the hop
+  always @(posedge clk) begin
+    if (hop_accept) begin
+      info_reg      <= bf_slot_info;
+      hop_reg       <= bf_hop_hop;
+      clip_reg      <= bf_hop_clip;
+      gap_limit_reg <= cfg_gap_limit_reg;
+    end
+  end
+
+  // Fetch the next slot two cycles ahead
+  wire [       SLOT_W:0] fetch_slot;
+  reg  [SLOT_INFO_W-1:0] fetch_info_reg;
+  reg  [SLOT_INFO_W-1:0] next_info_reg;
+  reg  [   LENGTH_W-1:0] next_length_reg;
+  reg  [   LENGTH_W-1:0] max_length;
+  wire [      MAX_W-1:0] fetch_max;
+
+  assign fetch_slot = reading ? {1'b0, slot_reg} + 1'b1 : {(SLOT_W + 1) {1'b0}};
+  assign fetch_max  = fetch_info_reg[SI_MAX_LSB+:MAX_W];
+
+  // Find the bit length of the slot maximum
+  integer length_bit;
+  always @(*) begin
+    max_length = {LENGTH_W{1'b0}};
+    for (length_bit = 0; length_bit < MAX_W; length_bit = length_bit + 1) begin
+      if (fetch_max[length_bit]) max_length = length_bit[LENGTH_W-1:0] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!fetch_slot[SLOT_W]) fetch_info_reg <= info_word[fetch_slot[SLOT_W-1:0]];
+    else fetch_info_reg <= {SLOT_INFO_W{1'b0}};
+    next_info_reg   <= fetch_info_reg;
+    next_length_reg <= max_length;
+  end
+
+  // Current slot
+  reg  [SLOT_INFO_W-1:0] slot_info_reg;
+  reg  [   LENGTH_W-1:0] slot_length_reg;
+  reg  [       FILL_W:0] zero_limit_reg;
+  wire [     FILL_W-1:0] next_fill;
+
+  assign next_fill = next_info_reg[SI_FILL_LSB+:FILL_W];
+
+  always @(posedge clk) begin
+    if (slot_load) begin
+      slot_info_reg   <= next_info_reg;
+      slot_length_reg <= next_length_reg;
+      zero_limit_reg  <= 9'd128 - {1'b0, next_fill};
+    end
+  end
+
+  // Ring reads, oldest sample first
+  wire [STFT_LOG2-1:0] ring_index;
+  wire                 read_zero;
+
+  assign ring_index = {hop_reg[2:0] + 3'd1, 4'd0} + sample_reg;
+  assign read_zero  = ({2'b00, sample_reg} < zero_limit_reg);
+
+  // Tags alongside the ring read latency
+  reg [1:0] tag_valid_reg;
+  reg [1:0] tag_first_reg;
+  reg [1:0] tag_last_reg;
+  reg [1:0] tag_zero_reg;
+  reg [STFT_LOG2-1:0] tag_sample_reg[0:1];
+  reg [LENGTH_W-1:0] tag_length_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_reg <= 2'b00;
+    end else begin
+      tag_valid_reg <= {tag_valid_reg[0], reading};
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_first_reg     <= {tag_first_reg[0], sample_reg == {STFT_LOG2{1'b0}}};
+    tag_last_reg      <= {tag_last_reg[0], last_sample};
+    tag_zero_reg      <= {tag_zero_reg[0], read_zero};
+    tag_sample_reg[0] <= sample_reg;
+    tag_sample_reg[1] <= tag_sample_reg[0];
+    tag_length_reg[0] <= slot_length_reg;
+    tag_length_reg[1] <= tag_length_reg[0];
+  end
+
+  // Descriptor fields of the slot being read
+  reg [DESC_INFO_W-1:0] desc_stage_reg;
+  reg                   desc_full_reg;
+  reg                   desc_live_reg;
+
+  always @(posedge clk) begin
+    if (reading && last_sample) begin
+      desc_stage_reg                    <= {DESC_INFO_W{1'b0}};
+      desc_stage_reg[CI_HOP_LSB+:HOP_W] <= hop_reg;
+      desc_stage_reg[CI_SLOT_LSB+:4]    <= {{(4 - SLOT_W) {1'b0}}, slot_reg};
+      desc_stage_reg[CI_GEN_LSB+:GEN_W] <= slot_info_reg[SI_GEN_LSB+:GEN_W];
+      desc_stage_reg[CI_LIVE]           <= slot_info_reg[SI_LIVE];
+      desc_stage_reg[CI_MANUAL]         <= slot_info_reg[SI_MANUAL];
+      desc_stage_reg[CI_EXP_LSB+:EXP_W] <= slot_length_reg - 5'd15;
+      desc_stage_reg[CI_RANGE_LSB+:8]   <= slot_info_reg[SI_RANGE_LSB+:8];
+      desc_stage_reg[CI_ANGLE_LSB+:4]   <= slot_info_reg[SI_ANGLE_LSB+:4];
+      desc_stage_reg[CI_SPAN_LSB+:4]    <= slot_info_reg[SI_SPAN_LSB+:4];
+      desc_stage_reg[CI_CLIP_LSB+:4]    <= clip_reg;
+      desc_full_reg                     <= (slot_info_reg[SI_FILL_LSB+:FILL_W] == 8'd128);
+      desc_live_reg                     <= slot_info_reg[SI_LIVE];
+    end
+  end
+
+  // Ring data: zero fill, count gaps
+  reg                  data_valid_reg;
+  reg                  data_first_reg;
+  reg                  data_last_reg;
+  reg  [   RING_W-1:0] data_re_reg;
+  reg  [   RING_W-1:0] data_im_reg;
+  reg  [STFT_LOG2-1:0] data_sample_reg;
+  reg  [ LENGTH_W-1:0] data_length_reg;
+  reg  [   GAPS_W-1:0] gap_count_reg;
+  wire                 gap_taken;
+
+  assign gap_taken = ring_rd_data[2*RING_W] & ~tag_zero_reg[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid_reg <= 1'b0;
+    end else begin
+      data_valid_reg <= tag_valid_reg[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    data_first_reg  <= tag_first_reg[1];
+    data_last_reg   <= tag_last_reg[1];
+    data_sample_reg <= tag_sample_reg[1];
+    data_length_reg <= tag_length_reg[1];
+    if (tag_zero_reg[1]) begin
+      data_re_reg <= {RING_W{1'b0}};
+      data_im_reg <= {RING_W{1'b0}};
+    end else begin
+      data_re_reg <= ring_rd_data[RING_W-1:0];
+      data_im_reg <= ring_rd_data[2*RING_W-1:RING_W];
+    end
+    if (tag_valid_reg[1]) begin
+      if (tag_first_reg[1]) gap_count_reg <= {{(GAPS_W - 1) {1'b0}}, gap_taken};
+      else gap_count_reg <= gap_count_reg + {{(GAPS_W - 1) {1'b0}}, gap_taken};
+    end
+  end
+
+  // Scale and window
+  reg  [SCALE_STAGES-1:0] scale_valid_reg;
+  reg  [SCALE_STAGES-1:0] scale_first_reg;
+  wire [       WIN_W-1:0] window;
+  wire [       WIN_W-1:0] scaled_re;
+  wire [       WIN_W-1:0] scaled_im;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid_reg <= {SCALE_STAGES{1'b0}};
+    end else begin
+      scale_valid_reg <= {scale_valid_reg[SCALE_STAGES-2:0], data_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    scale_first_reg <= {scale_first_reg[SCALE_STAGES-2:0], data_first_reg};
+  end
+
+  // Window address one cycle ahead of the product stage
+  reg [STFT_LOG2-1:0] window_addr_reg;
+
+  always @(posedge clk) begin
+    window_addr_reg <= data_sample_reg;
+  end
+
+  brk_rom_hann u_rom_hann (
+      .clk (clk),
+      .addr(window_addr_reg),
+      .data(window)
+  );
+
+  brk_stft_scale u_scale_re (
+      .clk   (clk),
+      .sample(data_re_reg),
+      .length(data_length_reg),
+      .window(window),
+      .result(scaled_re)
+  );
+
+  brk_stft_scale u_scale_im (
+      .clk   (clk),
+      .sample(data_im_reg),
+      .length(data_length_reg),
+      .window(window),
+      .result(scaled_im)
+  );
+
+  // Column descriptors, queued from the last input to the last bin
+  reg  [DESC_INFO_W-1:0] desc_mem_reg   [0:DESC_DEPTH-1];
+  reg  [    DESC_AW-1:0] desc_wr_reg;
+  reg  [    DESC_AW-1:0] desc_rd_reg;
+  reg  [      DESC_AW:0] desc_count_reg;
+  reg                    desc_push;
+  reg  [DESC_INFO_W-1:0] desc_word;
+  wire                   col_valid;
+  wire                   desc_pop;
+
+  assign col_valid = desc_live_reg & desc_full_reg & (gap_count_reg <= gap_limit_reg);
+
+  always @(*) begin
+    desc_push                      = data_valid_reg & data_last_reg;
+    desc_word                      = desc_stage_reg;
+    desc_word[CI_VALID]            = col_valid;
+    desc_word[CI_GAPS_LSB+:GAPS_W] = gap_count_reg;
+  end
+
+  always @(posedge clk) begin
+    if (desc_push) desc_mem_reg[desc_wr_reg] <= desc_word;
+  end
+
+  // FFT
+  wire                 fft_valid;
+  wire                 fft_first;
+  wire [STFT_LOG2-1:0] fft_index;
+  wire [FFT_OUT_W-1:0] fft_re;
+  wire [FFT_OUT_W-1:0] fft_im;
+
+  brk_fft_sdf #(
+      .LOG2_SIZE(STFT_LOG2),
+      .IN_W     (WIN_W),
+      .OUT_W    (FFT_OUT_W)
+  ) u_fft (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (scale_valid_reg[SCALE_STAGES-1]),
+      .in_first (scale_first_reg[SCALE_STAGES-1]),
+      .in_re    (scaled_re),
+      .in_im    (scaled_im),
+      .out_valid(fft_valid),
+      .out_first(fft_first),
+      .out_index(fft_index),
+      .out_re   (fft_re),
+      .out_im   (fft_im)
+  );
+
+  // Bin power
+  reg  [   POWER_STAGES-1:0] power_valid_reg;
+  reg  [   POWER_STAGES-1:0] power_first_reg;
+  reg  [STFT_LOG2-1:0] power_index_reg[0:POWER_STAGES-1];
+  wire [BIN_POWER_W-1:0] power;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_valid_reg <= {POWER_STAGES{1'b0}};
+    end else begin
+      power_valid_reg <= {power_valid_reg[POWER_STAGES-2:0], fft_valid};
+    end
+  end
+
+  integer power_stage;
+  always @(posedge clk) begin
+    power_first_reg    <= {power_first_reg[POWER_STAGES-2:0], fft_first};
+    power_index_reg[0] <= fft_index;
+    for (power_stage = 1; power_stage < POWER_STAGES; power_stage = power_stage + 1) begin
+      power_index_reg[power_stage] <= power_index_reg[power_stage-1];
+    end
+  end
+
+  brk_stft_power u_power (
+      .clk      (clk),
+      .real_part(fft_re),
+      .imag_part(fft_im),
+      .power    (power)
+  );
+
+  // Column writes and bank ownership
+  wire                  bin_valid;
+  wire [ STFT_LOG2-1:0] bin_index;
+  reg  [ STFT_LOG2-1:0] bin_count_reg;
+  reg  [           1:0] write_bank_reg;
+  reg  [           1:0] banks_used_reg;
+  reg  [           1:0] banks_used_next;
+  reg                   col_done_reg;
+  reg  [COL_INFO_W-1:0] col_info_reg;
+  wire                  column_open;
+  wire                  column_close;
+
+  assign bin_valid    = power_valid_reg[POWER_STAGES-1];
+  assign bin_index    = power_index_reg[POWER_STAGES-1];
+  assign column_open  = bin_valid & power_first_reg[POWER_STAGES-1];
+  assign column_close = bin_valid & (bin_count_reg == {STFT_LOG2{1'b1}});
+  assign desc_pop     = column_close;
+
+  always @(*) begin
+    banks_used_next = banks_used_reg;
+    if (column_open && !col_release) banks_used_next = banks_used_reg + 1'b1;
+    if (!column_open && col_release) banks_used_next = banks_used_reg - 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bin_count_reg  <= {STFT_LOG2{1'b0}};
+      write_bank_reg <= 2'd0;
+      banks_used_reg <= 2'd0;
+      col_done_reg   <= 1'b0;
+    end else begin
+      if (column_open) bin_count_reg <= {{(STFT_LOG2 - 1) {1'b0}}, 1'b1};
+      else if (bin_valid) bin_count_reg <= bin_count_reg + 1'b1;
+      if (column_close) begin
+        write_bank_reg <= (write_bank_reg == LAST_BANK) ? 2'd0 : write_bank_reg + 1'b1;
+      end
+      banks_used_reg <= banks_used_next;
+      col_done_reg   <= column_close;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (column_close) col_info_reg <= {write_bank_reg, desc_mem_reg[desc_rd_reg]};
+  end
+
+  // Descriptor queue pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_wr_reg    <= {DESC_AW{1'b0}};
+      desc_rd_reg    <= {DESC_AW{1'b0}};
+      desc_count_reg <= {(DESC_AW + 1) {1'b0}};
+    end else begin
+      if (desc_push) desc_wr_reg <= desc_wr_reg + 1'b1;
+      if (desc_pop) desc_rd_reg <= desc_rd_reg + 1'b1;
+      if (desc_push && !desc_pop) desc_count_reg <= desc_count_reg + 1'b1;
+      if (!desc_push && desc_pop) desc_count_reg <= desc_count_reg - 1'b1;
+    end
+  end
+
+  // Column buffer, three banks of 128 bins
+  brk_ram_1r1w #(
+      .DEPTH(NUM_BANKS * STFT_N),
+      .WIDTH(BIN_POWER_W)
+  ) u_column_ram (
+      .clk    (clk),
+      .wr_en  (bin_valid),
+      .wr_addr({write_bank_reg, bin_index}),
+      .wr_data(power),
+      .rd_en  (col_rd_en),
+      .rd_addr({col_rd_bank, col_rd_addr}),
+      .rd_data(col_rd_data)
+  );
+
+  assign ring_rd_en = reading;
+  assign ring_rd_addr = {slot_reg, ring_index};
+  assign read_done = read_done_reg;
+  assign col_bin_valid = bin_valid;
+  assign col_bin_data = power;
+  assign col_bin_index = bin_index;
+  assign col_done_valid = col_done_reg;
+  assign col_info = col_info_reg;
+  assign busy           = (state_reg != ST_IDLE) | (|tag_valid_reg) | data_valid_reg |
+      (|scale_valid_reg) | (desc_count_reg != {(DESC_AW + 1) {1'b0}}) | (|power_valid_reg) |
+      col_done_reg;
 
 endmodule

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Write ring contents, slot information and expected columns for the column engine test."""
+
+import argparse
+import random
+from pathlib import Path
+
+from stft_model import STFT_N, column
+
+RING_W = 24
+
+
+def hex_signed(value, width):
+    return format(value & ((1 << width) - 1), "x")
+
+
+def slot_case(rng, case):
+    # Pick a maximum and a fill count for one slot
+    if case == "zero":
+        return 0, 128
+    if case == "largest":
+        return 1 << 23, 128
+    if case == "edge15":
+        return rng.randint(1 << 14, (1 << 15) - 1), 128
+    if case == "edge16":
+        return rng.randint(1 << 15, (1 << 16) - 1), 128
+    if case == "tiny":
+        return rng.randint(1, 31), 128
+    if case == "partial":
+        return rng.randint(1, (1 << 23) - 1), rng.choice([0, 1, 2, 64, 100, 126, 127])
+    return rng.randint(1, (1 << 23) - 1), rng.choice([128, 128, 128, rng.randint(0, 128)])
+
+
+def make_slot(rng, case, hop):
+    maximum, fill = slot_case(rng, case)
+    gap_rate = rng.choice([0.0, 0.0, 0.02, 0.1, 0.5])
+    samples, gaps = [], []
+    for j in range(STFT_N):
+        if j < STFT_N - fill:
+            # Stale entries of an older generation must never be seen
+            samples.append((rng.randint(-(1 << 23), (1 << 23) - 1),
+                            rng.randint(-(1 << 23), (1 << 23) - 1)))
+            gaps.append(rng.randint(0, 1))
+        elif rng.random() < gap_rate:
+            samples.append((0, 0))
+            gaps.append(1)
+        else:
+            low = -maximum if maximum < (1 << 23) else -(1 << 23)
+            high = min(maximum, (1 << 23) - 1)
+            samples.append((rng.randint(low, high), rng.randint(low, high)))
+            gaps.append(0)
+    # Put the maximum itself in one live sample
+    live_positions = [j for j in range(STFT_N - fill, STFT_N) if not gaps[j]]
+    if maximum and live_positions:
+        j = rng.choice(live_positions)
+        value = -maximum if rng.random() < 0.5 or maximum > (1 << 23) - 1 else maximum
+        samples[j] = (value, samples[j][1]) if rng.random() < 0.5 else (samples[j][0], value)
+    info = {
+        "live": rng.choice([0, 1, 1, 1]),
+        "manual": rng.randint(0, 1),
+        "gen": rng.randint(0, 255),
+        "range": rng.randint(0, 255),
+        "span": rng.randint(1, 8),
+        "angle": rng.randint(0, 15),
+        "fill": fill,
+        "max": maximum,
+    }
+    return info, samples, gaps
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--slots", type=int, required=True)
+    parser.add_argument("--hops", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    args.out.mkdir(parents=True, exist_ok=True)
+    cases = ["zero", "largest", "edge15", "edge16", "tiny", "partial", "random", "random"]
+    stimulus, expected = [str(args.hops)], []
+    hop = rng.randint(0, 1 << 20)
+    columns = 0
+    for hop_count in range(args.hops):
+        hop += rng.choice([1, 1, 1, 3, 7])
+        clip = rng.randint(0, 15)
+        gap_limit = rng.choice([0, 1, 4, 16, 16, 128, 255])
+        stimulus.append(f"{hop:x} {clip:x} {gap_limit:x}")
+        ring = {}
+        slot_lines = []
+        for slot in range(args.slots):
+            case = cases[(hop_count * args.slots + slot) % len(cases)]
+            if hop_count >= len(cases) // max(1, args.slots):
+                case = rng.choice(cases)
+            info, samples, gaps = make_slot(rng, case, hop)
+            slot_lines.append(" ".join(f"{info[key]:x}" for key in
+                                       ("live", "manual", "gen", "range", "span", "angle", "fill", "max")))
+            start = (16 * (hop + 1)) % STFT_N
+            for j in range(STFT_N):
+                ring[slot * STFT_N + (start + j) % STFT_N] = (gaps[j], samples[j])
+            bins, exponent, gap_count = column(samples, gaps, info["fill"], info["max"])
+            valid = int(info["live"] and info["fill"] == STFT_N and gap_count <= gap_limit)
+            fields = [hop, slot, info["gen"], info["live"], info["manual"], valid,
+                      exponent & 0x1F, gap_count, info["range"], info["angle"], info["span"], clip]
+            expected.append(" ".join(f"{value:x}" for value in fields))
+            expected.append(" ".join(f"{value:x}" for value in bins))
+            columns += 1
+        stimulus.extend(slot_lines)
+        for address in range(args.slots * STFT_N):
+            gap, (re, im) = ring[address]
+            stimulus.append(f"{gap:x} {hex_signed(re, RING_W)} {hex_signed(im, RING_W)}")
+    (args.out / "stft_in.txt").write_text("\n".join(stimulus) + "\n")
+    (args.out / "stft_expected.txt").write_text("\n".join(expected) + "\n")
+    print(f"wrote {args.hops} hops and {columns} columns to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

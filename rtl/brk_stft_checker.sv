@@ -1,0 +1,144 @@
+// Bracken-RSP column engine checker
+
+module brk_stft_checker #(
+    parameter NUM_SLOTS = 8
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         bf_hop_valid,
+    input logic [                  1:0] state,
+    input logic                         ring_rd_en,
+    input logic [$clog2(NUM_SLOTS)+6:0] ring_rd_addr,
+    input logic                         read_done,
+    input logic                         desc_push,
+    input logic                         desc_pop,
+    input logic [                  2:0] desc_count,
+    input logic                         fft_valid,
+    input logic                         fft_first,
+    input logic                         column_open,
+    input logic                         bin_valid,
+    input logic [                  1:0] write_bank,
+    input logic [                  6:0] bin_index,
+    input logic [                  1:0] banks_used,
+    input logic                         col_done_valid,
+    input logic [                  1:0] col_info_bank,
+    input logic                         col_rd_en,
+    input logic [                  1:0] col_rd_bank,
+    input logic [                  6:0] col_rd_addr,
+    input logic                         col_release
+);
+
+  localparam SLOT_W = $clog2(NUM_SLOTS);
+
+  // Track the banks that hold finished columns
+  logic [1:0] ready_count;
+  logic [1:0] oldest_bank;
+  logic [7:0] ring_run;
+  logic [6:0] ring_first;
+  logic [SLOT_W-1:0] ring_slot;
+  logic [7:0] fft_count;
+  logic [1:0] next_bank;
+
+  assign next_bank = (oldest_bank == 2'd2) ? 2'd0 : oldest_bank + 2'd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_count <= '0;
+      oldest_bank <= '0;
+      ring_run    <= '0;
+      fft_count   <= '0;
+    end else begin
+      ready_count <= ready_count + col_done_valid - col_release;
+      if (col_release) oldest_bank <= next_bank;
+      if (ring_rd_en) begin
+        if (ring_run == 8'd0) begin
+          ring_first <= ring_rd_addr[6:0];
+          ring_slot  <= ring_rd_addr[SLOT_W+6:7];
+        end
+        ring_run <= (ring_run == 8'd127) ? 8'd0 : ring_run + 8'd1;
+      end
+      if (fft_valid) fft_count <= (fft_count == 8'd127) ? 8'd0 : fft_count + 8'd1;
+    end
+  end
+
+  // A hop arrives only when the previous hop's rings are read
+  assert property (@(posedge clk) disable iff (!rst_n) bf_hop_valid |-> state == 2'd0)
+  else $error("brk_stft: hop hand-off while the rings are being read");
+
+  // Each column reads exactly 128 ring samples of one slot, oldest first
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_rd_en && ring_run != 8'd0 |->
+      ring_rd_addr[SLOT_W+6:7] == ring_slot && ring_rd_addr[6:0] == ring_first + ring_run[6:0])
+  else $error("brk_stft: ring reads of a column are not 128 consecutive samples of one slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_rd_en && ring_run != 8'd127 |=> ring_rd_en)
+  else $error("brk_stft: ring reads of a column stop before 128 samples");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done |-> !ring_rd_en && ring_run == 8'd0)
+  else $error("brk_stft: read_done with a column partly read");
+
+  // Descriptor queue
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push && !desc_pop |-> desc_count < 3'd4)
+  else $error("brk_stft: descriptor queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_count != 3'd0)
+  else $error("brk_stft: column ends without a descriptor");
+
+  // Transform frames are whole
+  assert property (@(posedge clk) disable iff (!rst_n) fft_valid |-> fft_first == (fft_count == 8'd0))
+  else $error("brk_stft: transform output frame boundary out of step");
+
+  // A bank is never written before it is released
+  assert property (@(posedge clk) disable iff (!rst_n) column_open |-> banks_used < 2'd3 || col_release)
+  else $error("brk_stft: column written into a bank that is not released");
+
+  assert property (@(posedge clk) disable iff (!rst_n) col_release |-> ready_count != 2'd0)
+  else $error("brk_stft: release without a finished column");
+
+  // Reads go to the oldest finished bank and never meet a write
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_rd_en && !col_release |-> ready_count != 2'd0 && col_rd_bank == oldest_bank)
+  else $error("brk_stft: column read outside the oldest finished bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_rd_en && col_release |-> ready_count > 2'd1 && col_rd_bank == next_bank)
+  else $error("brk_stft: column read beside a release outside the next finished bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_rd_en && bin_valid |-> {col_rd_bank, col_rd_addr} != {write_bank, bin_index})
+  else $error("brk_stft: column read and write of one address in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) col_done_valid |-> col_info_bank != 2'd3)
+  else $error("brk_stft: column in bank 3");
+
+endmodule
+
+bind brk_stft brk_stft_checker #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_stft_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bf_hop_valid  (bf_hop_valid),
+    .state         (state_reg),
+    .ring_rd_en    (ring_rd_en),
+    .ring_rd_addr  (ring_rd_addr),
+    .read_done     (read_done),
+    .desc_push     (desc_push),
+    .desc_pop      (desc_pop),
+    .desc_count    (desc_count_reg),
+    .fft_valid     (fft_valid),
+    .fft_first     (fft_first),
+    .column_open   (column_open),
+    .bin_valid     (bin_valid),
+    .write_bank    (write_bank_reg),
+    .bin_index     (bin_index),
+    .banks_used    (banks_used_reg),
+    .col_done_valid(col_done_valid),
+    .col_info_bank (col_info[81:80]),
+    .col_rd_en     (col_rd_en),
+    .col_rd_bank   (col_rd_bank),
+    .col_rd_addr   (col_rd_addr),
+    .col_release   (col_release)
+);
