@@ -34,6 +34,10 @@ rtl/brk_bf.v
 rtl/brk_stft_scale.v
 rtl/brk_stft_power.v
 rtl/brk_stft.v
+rtl/brk_feat_code.v
+rtl/brk_feat_moments.v
+rtl/brk_feat_history.v
+rtl/brk_feat_stream.v
 rtl/brk_feat.v
 rtl/brk_event.v
 rtl/brk_rsp.v

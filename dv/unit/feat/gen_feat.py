@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Write columns, per-hop settings and expected features for the feature unit test."""
+
+import argparse
+import math
+import random
+from pathlib import Path
+
+from feat_model import STFT_N, FeatureModel, fft_bin, stream_beats
+
+# Feature set fields: name, lowest bit, width
+FT_FIELDS = [
+    ("hop", 0, 32), ("slot", 32, 4), ("gen", 36, 8), ("live", 44, 1), ("manual", 45, 1),
+    ("valid", 46, 1), ("below", 47, 1), ("exp", 48, 5), ("gaps", 53, 8), ("range", 61, 8),
+    ("angle", 69, 4), ("span", 73, 4), ("clip", 77, 4), ("total", 81, 16), ("band0", 97, 16),
+    ("band1", 113, 16), ("c16", 129, 12), ("d16", 141, 16), ("env10", 157, 8),
+    ("env90", 165, 8), ("swing", 173, 7),
+]
+BIN_MAX = (1 << 32) - 1
+
+
+def pack(values):
+    word = 0
+    for name, low, width in FT_FIELDS:
+        word |= (values[name] & ((1 << width) - 1)) << low
+    return word
+
+
+def make_bins(rng, kind):
+    # FFT-order bins of one column
+    bins = [0] * STFT_N
+    if kind == "zero":
+        return bins
+    if kind == "faint":
+        for k in rng.sample(range(STFT_N), 3):
+            bins[k] = rng.randint(0, 3)
+        return bins
+    if kind == "full":
+        return [rng.randint(BIN_MAX - 1000, BIN_MAX) for _ in range(STFT_N)]
+    if kind in ("lowest", "highest", "single"):
+        v = {"lowest": -64, "highest": 63}.get(kind, rng.randint(-64, 63))
+        bins[fft_bin(v)] = rng.randint(1, BIN_MAX)
+        return bins
+    if kind == "tone":
+        centre = rng.uniform(-64, 63)
+        width = rng.uniform(0.5, 12)
+        peak = rng.randint(1 << 8, BIN_MAX)
+        for v in range(-64, 64):
+            value = peak * math.exp(-((v - centre) ** 2) / (2 * width * width))
+            bins[fft_bin(v)] = min(BIN_MAX, int(value) + rng.randint(0, 16))
+        return bins
+    if kind == "sparse":
+        for k in rng.sample(range(STFT_N), rng.randint(1, 6)):
+            bins[k] = rng.randint(0, BIN_MAX)
+        return bins
+    return [rng.randint(0, (1 << rng.randint(0, 32)) - 1) for _ in range(STFT_N)]
+
+
+def band_setting(rng):
+    choice = rng.randint(0, 6)
+    if choice == 0:
+        return (-8, 8), (-64, -16)
+    if choice == 1:
+        return (5, -5), (-128, 127)
+    if choice == 2:
+        return (-64, -64), (63, 63)
+    if choice == 3:
+        return (-128, -65), (64, 127)
+    edges = sorted(rng.randint(-70, 70) for _ in range(2)), sorted(rng.randint(-70, 70) for _ in range(2))
+    return tuple(edges[0]), tuple(edges[1])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--slots", type=int, required=True)
+    parser.add_argument("--hops", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    args.out.mkdir(parents=True, exist_ok=True)
+    model = FeatureModel(args.slots)
+    kinds = ["tone", "tone", "random", "zero", "faint", "full", "lowest", "highest", "single", "sparse"]
+    generation = [rng.randint(0, 255) for _ in range(args.slots)]
+    stimulus = [f"{args.hops} {args.slots}"]
+    expected, cents, stream = [], [], []
+    hop = rng.randint(0, 1 << 31)
+    columns = live_columns = 0
+    for hop_index in range(args.hops):
+        hop = (hop + 1) & 0xFFFFFFFF
+        band0, band1 = band_setting(rng)
+        floor = rng.choice([0, 0x5000, 0x5000, rng.randint(0, 0xB000)])
+        stimulus.append(" ".join(f"{value & 0xFF:x}" for value in (*band0, *band1)) + f" {floor:x}")
+        for slot in range(args.slots):
+            if rng.random() < 0.12:
+                generation[slot] = (generation[slot] + rng.randint(1, 255)) % 256
+            kind = kinds[(hop_index * args.slots + slot) % len(kinds)] if hop_index < 4 else rng.choice(kinds)
+            info = {
+                "hop": hop, "slot": slot, "gen": generation[slot], "live": int(rng.random() < 0.8),
+                "manual": rng.randint(0, 1), "valid": int(rng.random() < 0.85),
+                "exp": rng.choice([-15, 9, rng.randint(-15, 9)]), "gaps": rng.randint(0, 128),
+                "range": rng.randint(0, 255), "angle": rng.randint(0, 15), "span": rng.randint(1, 8),
+                "clip": rng.randint(0, 15),
+            }
+            if not info["live"]:
+                info["valid"] = 0
+            bins = make_bins(rng, kind)
+            stimulus.append(" ".join(f"{info[key] & 0xFFFFFFFF:x}" for key in
+                                     ("hop", "slot", "gen", "live", "manual", "valid", "exp", "gaps",
+                                      "range", "angle", "span", "clip")))
+            stimulus.append(" ".join(f"{value:x}" for value in bins))
+            out = model.column(info, bins, band0, band1, floor)
+            values = dict(info)
+            values.update(out)
+            expected.append(f"{pack(values):x}")
+            cents.append(f"{out['returned'] & 0xFF:x}" if info["valid"] else "-")
+            if info["live"]:
+                stream.append(" ".join(f"{beat:x}" for beat in stream_beats(info, bins)))
+                live_columns += 1
+            columns += 1
+    (args.out / "feat_in.txt").write_text("\n".join(stimulus) + "\n")
+    (args.out / "feat_expected.txt").write_text("\n".join(expected) + "\n")
+    (args.out / "feat_centroid.txt").write_text("\n".join(cents) + "\n")
+    (args.out / "feat_stream.txt").write_text("\n".join(stream) + "\n")
+    print(f"wrote {columns} columns, {live_columns} live, to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

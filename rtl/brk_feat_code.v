@@ -1,0 +1,54 @@
+// Bracken-RSP energy code
+
+module brk_feat_code (
+    input  wire        clk,
+    input  wire [38:0] value,
+    input  wire [ 4:0] exponent,
+    output wire [15:0] code
+);
+
+  localparam VALUE_W = 39;
+  localparam MANT_W = 9;
+  localparam [6:0] CODE_BIAS = 7'd31;
+
+  // Stage 1: leading one
+  reg [5:0] position;
+  reg [VALUE_W-2:0] value_reg;
+  reg [5:0] lead_reg;
+  reg lead_zero_reg;
+  reg [4:0] exponent_reg;
+
+  integer bit_index;
+  always @(*) begin
+    position = 6'd0;
+    for (bit_index = 0; bit_index < VALUE_W; bit_index = bit_index + 1) begin
+      if (value[bit_index]) position = bit_index[5:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    value_reg     <= value[VALUE_W-2:0];
+    lead_reg      <= position;
+    lead_zero_reg <= ~(|value);
+    exponent_reg  <= exponent;
+  end
+
+  // Stage 2: normalize and form the code
+  wire [VALUE_W+MANT_W-2:0] extended;
+  reg  [              15:0] code_reg;
+
+  assign extended = {value_reg, {MANT_W{1'b0}}};
+
+  always @(posedge clk) begin
+    if (lead_zero_reg) code_reg <= 16'd0;
+    else begin
+      code_reg <= {
+        {1'b0, lead_reg} + CODE_BIAS + {exponent_reg[4], exponent_reg, 1'b0},
+        extended[lead_reg+:MANT_W]
+      };
+    end
+  end
+
+  assign code = code_reg;
+
+endmodule

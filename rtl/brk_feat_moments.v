@@ -1,0 +1,198 @@
+// Bracken-RSP column moments and envelopes
+
+module brk_feat_moments (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        in_valid,
+    input  wire        in_first,
+    input  wire        in_last,
+    input  wire [31:0] in_power,
+    input  wire [ 6:0] in_velocity,
+    input  wire [ 4:0] in_shift,
+    input  wire [16:0] in_total,
+    input  wire [20:0] in_total9,
+    output wire        out_valid,
+    output wire [17:0] out_sum0,
+    output wire [23:0] out_sum1,
+    output wire [29:0] out_sum2,
+    output wire [ 6:0] out_env10,
+    output wire [ 6:0] out_env90
+);
+
+  localparam Q_W = 17;
+  localparam CUM_W = 18;
+  localparam TEN_W = 21;
+  localparam SUM1_W = 24;
+  localparam PROD2_W = 30;
+  localparam HALF_W = 15;
+  localparam [6:0] NO_ENVELOPE = 7'd63;
+
+  // Stage 1: shift the bin and square the velocity
+  reg            valid_1_reg;
+  reg            first_1_reg;
+  reg            last_1_reg;
+  reg  [Q_W-1:0] q_1_reg;
+  reg  [    6:0] velocity_1_reg;
+  reg  [   12:0] velocity_sq_1_reg;
+  reg  [   16:0] total_1_reg;
+  reg  [   20:0] total9_1_reg;
+  wire [   38:0] power_wide;
+  wire [Q_W-1:0] shifted;
+  wire [   12:0] velocity_wide;
+
+  assign power_wide    = {7'd0, in_power};
+  assign shifted       = power_wide[{1'b0, in_shift}+:Q_W];
+  assign velocity_wide = {{6{in_velocity[6]}}, in_velocity};
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_1_reg <= 1'b0;
+    else valid_1_reg <= in_valid;
+  end
+
+  always @(posedge clk) begin
+    first_1_reg       <= in_first;
+    last_1_reg        <= in_last;
+    q_1_reg           <= shifted;
+    velocity_1_reg    <= in_velocity;
+    velocity_sq_1_reg <= velocity_wide * velocity_wide;
+    total_1_reg       <= in_total;
+    total9_1_reg      <= in_total9;
+  end
+
+  // Stage 2: running sum and weighted products
+  reg                      valid_2_reg;
+  reg                      first_2_reg;
+  reg                      last_2_reg;
+  reg        [  CUM_W-1:0] cum_2_reg;
+  reg signed [ SUM1_W-1:0] prod1_2_reg;
+  reg        [PROD2_W-1:0] prod2_2_reg;
+  reg        [        6:0] velocity_2_reg;
+  reg        [       16:0] total_2_reg;
+  reg        [       20:0] total9_2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_2_reg <= 1'b0;
+    else valid_2_reg <= valid_1_reg;
+  end
+
+  always @(posedge clk) begin
+    first_2_reg <= first_1_reg;
+    last_2_reg  <= last_1_reg;
+    if (valid_1_reg) begin
+      cum_2_reg <= (first_1_reg ? {CUM_W{1'b0}} : cum_2_reg) + {1'b0, q_1_reg};
+    end
+    prod1_2_reg    <= $signed(velocity_1_reg) * $signed({1'b0, q_1_reg});
+    prod2_2_reg    <= velocity_sq_1_reg * q_1_reg;
+    velocity_2_reg <= velocity_1_reg;
+    total_2_reg    <= total_1_reg;
+    total9_2_reg   <= total9_1_reg;
+  end
+
+  // Stage 3: moment sums, the second split across a carry register
+  reg                     valid_3_reg;
+  reg                     first_3_reg;
+  reg                     last_3_reg;
+  reg        [ CUM_W-1:0] cum_3_reg;
+  reg        [ TEN_W-1:0] ten_3_reg;
+  reg signed [SUM1_W-1:0] sum1_3_reg;
+  reg        [HALF_W-1:0] sum2_low_3_reg;
+  reg        [HALF_W-1:0] sum2_high_3_reg;
+  reg                     sum2_carry_3_reg;
+  reg        [       6:0] velocity_3_reg;
+  reg        [      16:0] total_3_reg;
+  reg        [      20:0] total9_3_reg;
+  wire       [  HALF_W:0] sum2_low_next;
+
+  assign sum2_low_next = (first_2_reg ? {(HALF_W + 1) {1'b0}} : {1'b0, sum2_low_3_reg}) +
+      {1'b0, prod2_2_reg[HALF_W-1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_3_reg <= 1'b0;
+    else valid_3_reg <= valid_2_reg;
+  end
+
+  always @(posedge clk) begin
+    first_3_reg    <= first_2_reg;
+    last_3_reg     <= last_2_reg;
+    cum_3_reg      <= cum_2_reg;
+    ten_3_reg      <= {cum_2_reg, 3'd0} + {2'd0, cum_2_reg, 1'b0};
+    velocity_3_reg <= velocity_2_reg;
+    total_3_reg    <= total_2_reg;
+    total9_3_reg   <= total9_2_reg;
+    if (valid_2_reg) begin
+      sum1_3_reg       <= (first_2_reg ? {SUM1_W{1'b0}} : sum1_3_reg) + prod1_2_reg;
+      sum2_low_3_reg   <= sum2_low_next[HALF_W-1:0];
+      sum2_carry_3_reg <= sum2_low_next[HALF_W];
+      if (first_2_reg) sum2_high_3_reg <= prod2_2_reg[PROD2_W-1:HALF_W];
+      else begin
+        sum2_high_3_reg <= sum2_high_3_reg + prod2_2_reg[PROD2_W-1:HALF_W] +
+            {{(HALF_W - 1) {1'b0}}, sum2_carry_3_reg};
+      end
+    end
+  end
+
+  // Stage 4: envelope crossings and the column totals
+  reg        found10_reg;
+  reg        found90_reg;
+  reg  [6:0] env10_reg;
+  reg  [6:0] env90_reg;
+  reg        found10_next;
+  reg        found90_next;
+  reg  [6:0] env10_next;
+  reg  [6:0] env90_next;
+  wire       hit10;
+  wire       hit90;
+
+  assign hit10 = (ten_3_reg >= {4'd0, total_3_reg});
+  assign hit90 = (ten_3_reg >= total9_3_reg);
+
+  always @(*) begin
+    found10_next = first_3_reg ? hit10 : (found10_reg | hit10);
+    found90_next = first_3_reg ? hit90 : (found90_reg | hit90);
+    env10_next   = env10_reg;
+    env90_next   = env90_reg;
+    if (first_3_reg) begin
+      env10_next = hit10 ? velocity_3_reg : NO_ENVELOPE;
+      env90_next = hit90 ? velocity_3_reg : NO_ENVELOPE;
+    end else begin
+      if (hit10 && !found10_reg) env10_next = velocity_3_reg;
+      if (hit90 && !found90_reg) env90_next = velocity_3_reg;
+    end
+  end
+
+  reg                      out_valid_reg;
+  reg        [  CUM_W-1:0] out_sum0_reg;
+  reg signed [ SUM1_W-1:0] out_sum1_reg;
+  reg        [PROD2_W-1:0] out_sum2_reg;
+  reg        [        6:0] out_env10_reg;
+  reg        [        6:0] out_env90_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else out_valid_reg <= valid_3_reg & last_3_reg;
+  end
+
+  always @(posedge clk) begin
+    if (valid_3_reg) begin
+      found10_reg <= found10_next;
+      found90_reg <= found90_next;
+      env10_reg   <= env10_next;
+      env90_reg   <= env90_next;
+    end
+    if (valid_3_reg && last_3_reg) begin
+      out_sum0_reg <= cum_3_reg;
+      out_sum1_reg <= sum1_3_reg;
+      out_sum2_reg <= {sum2_high_3_reg + {{(HALF_W - 1) {1'b0}}, sum2_carry_3_reg}, sum2_low_3_reg};
+      out_env10_reg <= env10_next;
+      out_env90_reg <= env90_next;
+    end
+  end
+
+  assign out_valid = out_valid_reg;
+  assign out_sum0  = out_sum0_reg;
+  assign out_sum1  = out_sum1_reg;
+  assign out_sum2  = out_sum2_reg;
+  assign out_env10 = out_env10_reg;
+  assign out_env90 = out_env90_reg;
+
+endmodule
