@@ -285,7 +285,7 @@ module brk_feat #(
       ctx_zero_reg[ctx_wr_reg]       <= zero_reg;
       ctx_shift_reg[ctx_wr_reg]      <= shift_reg;
       ctx_total_reg[ctx_wr_reg]      <= total_reg;
-      ctx_total9_reg[ctx_wr_reg]     <= {total_reg, 3'd0} + {4'd0, total_reg};
+      ctx_total9_reg[ctx_wr_reg]     <= {1'b0, total_reg, 3'd0} + {4'd0, total_reg};
     end
   end
 

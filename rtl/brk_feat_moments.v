@@ -60,15 +60,22 @@ module brk_feat_moments (
   end
 
   // Stage 2: running sum and weighted products
-  reg                      valid_2_reg;
-  reg                      first_2_reg;
-  reg                      last_2_reg;
-  reg        [  CUM_W-1:0] cum_2_reg;
-  reg signed [ SUM1_W-1:0] prod1_2_reg;
-  reg        [PROD2_W-1:0] prod2_2_reg;
-  reg        [        6:0] velocity_2_reg;
-  reg        [       16:0] total_2_reg;
-  reg        [       20:0] total9_2_reg;
+  reg                       valid_2_reg;
+  reg                       first_2_reg;
+  reg                       last_2_reg;
+  reg         [  CUM_W-1:0] cum_2_reg;
+  reg         [ SUM1_W-1:0] prod1_2_reg;
+  reg         [PROD2_W-1:0] prod2_2_reg;
+  reg         [        6:0] velocity_2_reg;
+  wire signed [ SUM1_W-1:0] velocity_product;
+
+  assign velocity_product = $signed(
+      {{(Q_W - 6) {velocity_1_reg[6]}}, velocity_1_reg}
+  ) * $signed(
+      {1'b0, q_1_reg}
+  );
+  reg [16:0] total_2_reg;
+  reg [20:0] total9_2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) valid_2_reg <= 1'b0;
@@ -81,27 +88,27 @@ module brk_feat_moments (
     if (valid_1_reg) begin
       cum_2_reg <= (first_1_reg ? {CUM_W{1'b0}} : cum_2_reg) + {1'b0, q_1_reg};
     end
-    prod1_2_reg    <= $signed(velocity_1_reg) * $signed({1'b0, q_1_reg});
-    prod2_2_reg    <= velocity_sq_1_reg * q_1_reg;
+    prod1_2_reg <= $unsigned(velocity_product);
+    prod2_2_reg <= {{(Q_W - 13) {1'b0}}, velocity_sq_1_reg} * q_1_reg;
     velocity_2_reg <= velocity_1_reg;
-    total_2_reg    <= total_1_reg;
-    total9_2_reg   <= total9_1_reg;
+    total_2_reg <= total_1_reg;
+    total9_2_reg <= total9_1_reg;
   end
 
   // Stage 3: moment sums, the second split across a carry register
-  reg                     valid_3_reg;
-  reg                     first_3_reg;
-  reg                     last_3_reg;
-  reg        [ CUM_W-1:0] cum_3_reg;
-  reg        [ TEN_W-1:0] ten_3_reg;
-  reg signed [SUM1_W-1:0] sum1_3_reg;
-  reg        [HALF_W-1:0] sum2_low_3_reg;
-  reg        [HALF_W-1:0] sum2_high_3_reg;
-  reg                     sum2_carry_3_reg;
-  reg        [       6:0] velocity_3_reg;
-  reg        [      16:0] total_3_reg;
-  reg        [      20:0] total9_3_reg;
-  wire       [  HALF_W:0] sum2_low_next;
+  reg               valid_3_reg;
+  reg               first_3_reg;
+  reg               last_3_reg;
+  reg  [ CUM_W-1:0] cum_3_reg;
+  reg  [ TEN_W-1:0] ten_3_reg;
+  reg  [SUM1_W-1:0] sum1_3_reg;
+  reg  [HALF_W-1:0] sum2_low_3_reg;
+  reg  [HALF_W-1:0] sum2_high_3_reg;
+  reg               sum2_carry_3_reg;
+  reg  [       6:0] velocity_3_reg;
+  reg  [      16:0] total_3_reg;
+  reg  [      20:0] total9_3_reg;
+  wire [  HALF_W:0] sum2_low_next;
 
   assign sum2_low_next = (first_2_reg ? {(HALF_W + 1) {1'b0}} : {1'b0, sum2_low_3_reg}) +
       {1'b0, prod2_2_reg[HALF_W-1:0]};
@@ -160,12 +167,12 @@ module brk_feat_moments (
     end
   end
 
-  reg                      out_valid_reg;
-  reg        [  CUM_W-1:0] out_sum0_reg;
-  reg signed [ SUM1_W-1:0] out_sum1_reg;
-  reg        [PROD2_W-1:0] out_sum2_reg;
-  reg        [        6:0] out_env10_reg;
-  reg        [        6:0] out_env90_reg;
+  reg               out_valid_reg;
+  reg [  CUM_W-1:0] out_sum0_reg;
+  reg [ SUM1_W-1:0] out_sum1_reg;
+  reg [PROD2_W-1:0] out_sum2_reg;
+  reg [        6:0] out_env10_reg;
+  reg [        6:0] out_env90_reg;
 
   always @(posedge clk) begin
     if (!rst_n) out_valid_reg <= 1'b0;

@@ -12,29 +12,33 @@ module brk_stft_power (
   localparam HIGH_W = 11;
 
   // Stage 1: partial products
-  wire signed [HIGH_W-1:0] real_high;
-  wire signed [HIGH_W-1:0] imag_high;
-  wire        [ LOW_W-1:0] real_low;
-  wire        [ LOW_W-1:0] imag_low;
-  reg         [      23:0] real_low_sq_reg;
-  reg         [      23:0] imag_low_sq_reg;
-  reg signed  [      22:0] real_cross_reg;
-  reg signed  [      22:0] imag_cross_reg;
-  reg         [      20:0] real_high_sq_reg;
-  reg         [      20:0] imag_high_sq_reg;
+  wire signed [  LOW_W:0] real_high;
+  wire signed [  LOW_W:0] imag_high;
+  wire signed [     20:0] real_high_sq;
+  wire signed [     20:0] imag_high_sq;
+  wire        [LOW_W-1:0] real_low;
+  wire        [LOW_W-1:0] imag_low;
+  reg         [     23:0] real_low_sq_reg;
+  reg         [     23:0] imag_low_sq_reg;
+  reg signed  [     22:0] real_cross_reg;
+  reg signed  [     22:0] imag_cross_reg;
+  reg         [     20:0] real_high_sq_reg;
+  reg         [     20:0] imag_high_sq_reg;
 
-  assign real_high = real_part[22:LOW_W];
-  assign imag_high = imag_part[22:LOW_W];
-  assign real_low  = real_part[LOW_W-1:0];
-  assign imag_low  = imag_part[LOW_W-1:0];
+  assign real_high = $signed({{(LOW_W + 1 - HIGH_W) {real_part[22]}}, real_part[22:LOW_W]});
+  assign imag_high = $signed({{(LOW_W + 1 - HIGH_W) {imag_part[22]}}, imag_part[22:LOW_W]});
+  assign real_high_sq = real_high * real_high;
+  assign imag_high_sq = imag_high * imag_high;
+  assign real_low = real_part[LOW_W-1:0];
+  assign imag_low = imag_part[LOW_W-1:0];
 
   always @(posedge clk) begin
     real_low_sq_reg  <= real_low * real_low;
     imag_low_sq_reg  <= imag_low * imag_low;
     real_cross_reg   <= real_high * $signed({1'b0, real_low});
     imag_cross_reg   <= imag_high * $signed({1'b0, imag_low});
-    real_high_sq_reg <= real_high * real_high;
-    imag_high_sq_reg <= imag_high * imag_high;
+    real_high_sq_reg <= $unsigned(real_high_sq);
+    imag_high_sq_reg <= $unsigned(imag_high_sq);
   end
 
   // Stage 2: add the real and imaginary terms of equal weight
@@ -43,9 +47,13 @@ module brk_stft_power (
   reg        [21:0] high_sum_reg;
 
   always @(posedge clk) begin
-    low_sum_reg   <= {1'b0, real_low_sq_reg} + {1'b0, imag_low_sq_reg};
-    cross_sum_reg <= {real_cross_reg[22], real_cross_reg} + {imag_cross_reg[22], imag_cross_reg};
-    high_sum_reg  <= {1'b0, real_high_sq_reg} + {1'b0, imag_high_sq_reg};
+    low_sum_reg <= {1'b0, real_low_sq_reg} + {1'b0, imag_low_sq_reg};
+    cross_sum_reg <= $signed(
+        {real_cross_reg[22], real_cross_reg}
+    ) + $signed(
+        {imag_cross_reg[22], imag_cross_reg}
+    );
+    high_sum_reg <= {1'b0, real_high_sq_reg} + {1'b0, imag_high_sq_reg};
   end
 
   // Stage 3: bits 23 to 0, with the rounding decision at bit 14

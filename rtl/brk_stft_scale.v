@@ -29,7 +29,7 @@ module brk_stft_scale (
   reg                      high_reg;
   reg                      low_reg;
 
-  assign wide     = {sample, {WINDOW_SHIFT{1'b0}}};
+  assign wide     = $signed({sample, {WINDOW_SHIFT{1'b0}}});
   assign shifted  = wide >>> length;
   assign exponent = length - EXP_BIAS[4:0];
   assign fits     = (&shifted[WIDE_W-1:WORD_W-1]) | ~(|shifted[WIDE_W-1:WORD_W-1]);
@@ -40,9 +40,8 @@ module brk_stft_scale (
     half   = 1'b0;
     sticky = 1'b0;
     for (bit_index = 0; bit_index < 9; bit_index = bit_index + 1) begin
-      if ((length > EXP_BIAS[4:0]) && (bit_index + 1 == {27'd0, exponent}))
-        half = sample[bit_index];
-      if ((length > EXP_BIAS[4:0]) && (bit_index + 1 < {27'd0, exponent}))
+      if ((length > EXP_BIAS[4:0]) && (bit_index[4:0] + 5'd1 == exponent)) half = sample[bit_index];
+      if ((length > EXP_BIAS[4:0]) && (bit_index[4:0] + 5'd1 < exponent))
         sticky = sticky | sample[bit_index];
     end
   end
@@ -68,7 +67,7 @@ module brk_stft_scale (
   reg signed [PRODUCT_W-1:0] product_reg;
 
   always @(posedge clk) begin
-    product_reg <= $signed(scaled_reg) * $signed({1'b0, window});
+    product_reg <= $signed({scaled_reg[WORD_W-1], scaled_reg}) * $signed({1'b0, window});
   end
 
   // Stage 4: round the product
