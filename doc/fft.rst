@@ -54,10 +54,11 @@ gap. The flop delay lines shift only while a frame is inside the stage.
 
 The twiddle multiplier takes three cycles. Its table address is formed from
 the tag one cycle ahead, so the table lookup overlaps the butterfly's output
-register. Each data part is split in two halves, so every multiplier is at
-most 16 x 16, and the four partial products of a part are added in a low
-field of 14 bits and a high field of the data width, with the low carries
-and the rounding added in the third cycle. No adder is wider than 24 bits.
+register. Each data part is cut into three pieces of at most 8 bits, and
+each piece is multiplied by a 16-bit twiddle part in the first cycle. The
+second cycle adds the six partial products of an output part in a low field
+of 14 bits and a high field of the data width, and the third adds the low
+carries and the rounding to the high field. No adder is wider than 24 bits.
 
 Ports
 ~~~~~

@@ -23,11 +23,11 @@ module brk_fft_twiddle #(
   localparam COEF_W = 16;
   localparam FRAC_W = 14;
   localparam PRODUCT_W = WIDTH + FRAC_W;
-  localparam HIGH_W = WIDTH / 2;
-  localparam LOW_W = WIDTH - HIGH_W;
-  localparam LOW_PROD = LOW_W + COEF_W + 1;
-  localparam HIGH_PROD = HIGH_W + FRAC_W;
-  localparam [FRAC_W+1:0] NEGATE_BOTH = 2;
+  localparam PIECES = 3;
+  localparam PIECE_W = (WIDTH + PIECES - 1) / PIECES;
+  localparam CARRY_W = 3;
+  localparam LOW_SUM_W = FRAC_W + CARRY_W;
+  localparam [LOW_SUM_W-1:0] NEGATE_CARRY = PIECES;
   localparam STAGES = 2;
 
   // Twiddle address n3 (k1 + 2 k2) of the next point
@@ -56,101 +56,137 @@ module brk_fft_twiddle #(
       .data(rom_data)
   );
 
-  // Split each data part so that every multiplier is narrower than 16 x 16
-  wire signed [   COEF_W-1:0] coef_re;
-  wire signed [   COEF_W-1:0] coef_im;
-  wire signed [   COEF_W-1:0] re_low;
-  wire signed [   COEF_W-1:0] re_high;
-  wire signed [   COEF_W-1:0] im_low;
-  wire signed [   COEF_W-1:0] im_high;
-  reg signed  [ LOW_PROD-1:0] rr_low_reg;
-  reg signed  [HIGH_PROD-1:0] rr_high_reg;
-  reg signed  [ LOW_PROD-1:0] ii_low_reg;
-  reg signed  [HIGH_PROD-1:0] ii_high_reg;
-  reg signed  [ LOW_PROD-1:0] ri_low_reg;
-  reg signed  [HIGH_PROD-1:0] ri_high_reg;
-  reg signed  [ LOW_PROD-1:0] ir_low_reg;
-  reg signed  [HIGH_PROD-1:0] ir_high_reg;
+  // Split each data part into pieces of at most 8 bits, one multiplier a piece
+  wire signed [COEF_W-1:0] coef_re;
+  wire signed [COEF_W-1:0] coef_im;
+  wire [PIECES*PRODUCT_W-1:0] rr_terms;
+  wire [PIECES*PRODUCT_W-1:0] ii_terms;
+  wire [PIECES*PRODUCT_W-1:0] ri_terms;
+  wire [PIECES*PRODUCT_W-1:0] ir_terms;
 
   assign coef_re = $signed(rom_data[COEF_W-1:0]);
   assign coef_im = $signed(rom_data[2*COEF_W-1:COEF_W]);
-  assign re_low  = $signed({{(COEF_W - LOW_W) {1'b0}}, in_re[LOW_W-1:0]});
-  assign re_high = $signed({{(COEF_W - HIGH_W) {in_re[WIDTH-1]}}, in_re[WIDTH-1:LOW_W]});
-  assign im_low  = $signed({{(COEF_W - LOW_W) {1'b0}}, in_im[LOW_W-1:0]});
-  assign im_high = $signed({{(COEF_W - HIGH_W) {in_im[WIDTH-1]}}, in_im[WIDTH-1:LOW_W]});
 
-  always @(posedge clk) begin
-    rr_low_reg  <= re_low * coef_re;
-    rr_high_reg <= re_high * coef_re;
-    ii_low_reg  <= im_low * coef_im;
-    ii_high_reg <= im_high * coef_im;
-    ri_low_reg  <= re_low * coef_im;
-    ri_high_reg <= re_high * coef_im;
-    ir_low_reg  <= im_low * coef_re;
-    ir_high_reg <= im_high * coef_re;
+  genvar piece;
+  generate
+    for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_piece
+      localparam TOP = piece == PIECES - 1;
+      localparam OFFSET = piece * PIECE_W;
+      localparam SLICE_W = TOP ? WIDTH - OFFSET : PIECE_W;
+      localparam NATURAL_W = SLICE_W + COEF_W + (TOP ? 0 : 1);
+      localparam NEED_W = PRODUCT_W - OFFSET;
+      localparam KEEP_W = NATURAL_W < NEED_W ? NATURAL_W : NEED_W;
+
+      wire signed [COEF_W-1:0] re_slice;
+      wire signed [COEF_W-1:0] im_slice;
+      reg signed  [KEEP_W-1:0] rr_reg;
+      reg signed  [KEEP_W-1:0] ii_reg;
+      reg signed  [KEEP_W-1:0] ri_reg;
+      reg signed  [KEEP_W-1:0] ir_reg;
+      wire        [NEED_W-1:0] rr_wide;
+      wire        [NEED_W-1:0] ii_wide;
+      wire        [NEED_W-1:0] ri_wide;
+      wire        [NEED_W-1:0] ir_wide;
+
+      // The top piece carries the sign, the others are unsigned
+      if (TOP) begin : g_signed
+        assign re_slice = $signed({{(COEF_W - SLICE_W) {in_re[WIDTH-1]}}, in_re[WIDTH-1:OFFSET]});
+        assign im_slice = $signed({{(COEF_W - SLICE_W) {in_im[WIDTH-1]}}, in_im[WIDTH-1:OFFSET]});
+      end else begin : g_unsigned
+        assign re_slice = $signed({{(COEF_W - SLICE_W) {1'b0}}, in_re[OFFSET+SLICE_W-1:OFFSET]});
+        assign im_slice = $signed({{(COEF_W - SLICE_W) {1'b0}}, in_im[OFFSET+SLICE_W-1:OFFSET]});
+      end
+
+      always @(posedge clk) begin
+        rr_reg <= re_slice * coef_re;
+        ii_reg <= im_slice * coef_im;
+        ri_reg <= re_slice * coef_im;
+        ir_reg <= im_slice * coef_re;
+      end
+
+      // Sign-extend to the product width and shift into place
+      if (NEED_W > KEEP_W) begin : g_extend
+        assign rr_wide = {{(NEED_W - KEEP_W) {rr_reg[KEEP_W-1]}}, rr_reg};
+        assign ii_wide = {{(NEED_W - KEEP_W) {ii_reg[KEEP_W-1]}}, ii_reg};
+        assign ri_wide = {{(NEED_W - KEEP_W) {ri_reg[KEEP_W-1]}}, ri_reg};
+        assign ir_wide = {{(NEED_W - KEEP_W) {ir_reg[KEEP_W-1]}}, ir_reg};
+      end else begin : g_keep
+        assign rr_wide = $unsigned(rr_reg);
+        assign ii_wide = $unsigned(ii_reg);
+        assign ri_wide = $unsigned(ri_reg);
+        assign ir_wide = $unsigned(ir_reg);
+      end
+
+      if (OFFSET == 0) begin : g_lowest
+        assign rr_terms[0+:PRODUCT_W] = rr_wide;
+        assign ii_terms[0+:PRODUCT_W] = ii_wide;
+        assign ri_terms[0+:PRODUCT_W] = ri_wide;
+        assign ir_terms[0+:PRODUCT_W] = ir_wide;
+      end else begin : g_shifted
+        assign rr_terms[piece*PRODUCT_W+:PRODUCT_W] = {rr_wide, {OFFSET{1'b0}}};
+        assign ii_terms[piece*PRODUCT_W+:PRODUCT_W] = {ii_wide, {OFFSET{1'b0}}};
+        assign ri_terms[piece*PRODUCT_W+:PRODUCT_W] = {ri_wide, {OFFSET{1'b0}}};
+        assign ir_terms[piece*PRODUCT_W+:PRODUCT_W] = {ir_wide, {OFFSET{1'b0}}};
+      end
+    end
+  endgenerate
+
+  // Add the terms in two fields with the low carries across a register
+  reg     [LOW_SUM_W-1:0] low_re;
+  reg     [LOW_SUM_W-1:0] low_im;
+  reg     [    WIDTH-1:0] high_re;
+  reg     [    WIDTH-1:0] high_im;
+  reg     [   FRAC_W-1:0] rest_re_reg;
+  reg     [   FRAC_W-1:0] rest_im_reg;
+  reg     [  CARRY_W-1:0] carry_re_reg;
+  reg     [  CARRY_W-1:0] carry_im_reg;
+  reg     [    WIDTH-1:0] high_re_reg;
+  reg     [    WIDTH-1:0] high_im_reg;
+  integer                 term;
+
+  // The imaginary products of the real part are subtracted as ones' complements plus one
+  always @(*) begin
+    low_re  = NEGATE_CARRY;
+    low_im  = {LOW_SUM_W{1'b0}};
+    high_re = {WIDTH{1'b0}};
+    high_im = {WIDTH{1'b0}};
+    for (term = 0; term < PIECES; term = term + 1) begin
+      low_re = low_re + {{CARRY_W{1'b0}}, rr_terms[term*PRODUCT_W+:FRAC_W]} +
+          {{CARRY_W{1'b0}}, ~ii_terms[term*PRODUCT_W+:FRAC_W]};
+      low_im = low_im + {{CARRY_W{1'b0}}, ri_terms[term*PRODUCT_W+:FRAC_W]} +
+          {{CARRY_W{1'b0}}, ir_terms[term*PRODUCT_W+:FRAC_W]};
+      high_re = high_re + rr_terms[term*PRODUCT_W+FRAC_W+:WIDTH] +
+          ~ii_terms[term*PRODUCT_W+FRAC_W+:WIDTH];
+      high_im = high_im + ri_terms[term*PRODUCT_W+FRAC_W+:WIDTH] +
+          ir_terms[term*PRODUCT_W+FRAC_W+:WIDTH];
+    end
   end
 
-  // Align the partial products to the product width
-  wire [PRODUCT_W-1:0] rr_low;
-  wire [PRODUCT_W-1:0] rr_high;
-  wire [PRODUCT_W-1:0] ii_low;
-  wire [PRODUCT_W-1:0] ii_high;
-  wire [PRODUCT_W-1:0] ri_low;
-  wire [PRODUCT_W-1:0] ri_high;
-  wire [PRODUCT_W-1:0] ir_low;
-  wire [PRODUCT_W-1:0] ir_high;
-
-  assign rr_low  = {{(PRODUCT_W - LOW_PROD) {rr_low_reg[LOW_PROD-1]}}, rr_low_reg};
-  assign ii_low  = {{(PRODUCT_W - LOW_PROD) {ii_low_reg[LOW_PROD-1]}}, ii_low_reg};
-  assign ri_low  = {{(PRODUCT_W - LOW_PROD) {ri_low_reg[LOW_PROD-1]}}, ri_low_reg};
-  assign ir_low  = {{(PRODUCT_W - LOW_PROD) {ir_low_reg[LOW_PROD-1]}}, ir_low_reg};
-  assign rr_high = {rr_high_reg, {LOW_W{1'b0}}};
-  assign ii_high = {ii_high_reg, {LOW_W{1'b0}}};
-  assign ri_high = {ri_high_reg, {LOW_W{1'b0}}};
-  assign ir_high = {ir_high_reg, {LOW_W{1'b0}}};
-
-  // Add the four terms in two halves with the carries across a register
-  wire [FRAC_W+1:0] low_re;
-  wire [FRAC_W+1:0] low_im;
-  reg  [FRAC_W-1:0] rest_re_reg;
-  reg  [FRAC_W-1:0] rest_im_reg;
-  reg  [       1:0] carry_re_reg;
-  reg  [       1:0] carry_im_reg;
-  reg  [ WIDTH-1:0] high_re_reg;
-  reg  [ WIDTH-1:0] high_im_reg;
-
-  assign low_re = {2'b00, rr_low[FRAC_W-1:0]} + {2'b00, rr_high[FRAC_W-1:0]} +
-      {2'b00, ~ii_low[FRAC_W-1:0]} + {2'b00, ~ii_high[FRAC_W-1:0]} + NEGATE_BOTH;
-  assign low_im = {2'b00, ri_low[FRAC_W-1:0]} + {2'b00, ri_high[FRAC_W-1:0]} +
-      {2'b00, ir_low[FRAC_W-1:0]} + {2'b00, ir_high[FRAC_W-1:0]};
-
   always @(posedge clk) begin
-    rest_re_reg <= low_re[FRAC_W-1:0];
-    rest_im_reg <= low_im[FRAC_W-1:0];
-    carry_re_reg <= low_re[FRAC_W+1:FRAC_W];
-    carry_im_reg <= low_im[FRAC_W+1:FRAC_W];
-    high_re_reg  <= rr_low[PRODUCT_W-1:FRAC_W] + rr_high[PRODUCT_W-1:FRAC_W] +
-        ~ii_low[PRODUCT_W-1:FRAC_W] + ~ii_high[PRODUCT_W-1:FRAC_W];
-    high_im_reg  <= ri_low[PRODUCT_W-1:FRAC_W] + ri_high[PRODUCT_W-1:FRAC_W] +
-        ir_low[PRODUCT_W-1:FRAC_W] + ir_high[PRODUCT_W-1:FRAC_W];
+    rest_re_reg  <= low_re[FRAC_W-1:0];
+    rest_im_reg  <= low_im[FRAC_W-1:0];
+    carry_re_reg <= low_re[LOW_SUM_W-1:FRAC_W];
+    carry_im_reg <= low_im[LOW_SUM_W-1:FRAC_W];
+    high_re_reg  <= high_re;
+    high_im_reg  <= high_im;
   end
 
   // Round to even and add the low carries
-  wire       round_re;
-  wire       round_im;
-  wire [2:0] step_re;
-  wire [2:0] step_im;
+  wire               round_re;
+  wire               round_im;
+  wire [CARRY_W-1:0] step_re;
+  wire [CARRY_W-1:0] step_im;
 
   assign round_re = rest_re_reg[FRAC_W-1] &
       ((|rest_re_reg[FRAC_W-2:0]) | (high_re_reg[0] ^ carry_re_reg[0]));
   assign round_im = rest_im_reg[FRAC_W-1] &
       ((|rest_im_reg[FRAC_W-2:0]) | (high_im_reg[0] ^ carry_im_reg[0]));
-  assign step_re = {1'b0, carry_re_reg} + {2'b00, round_re};
-  assign step_im = {1'b0, carry_im_reg} + {2'b00, round_im};
+  assign step_re = carry_re_reg + {{(CARRY_W - 1) {1'b0}}, round_re};
+  assign step_im = carry_im_reg + {{(CARRY_W - 1) {1'b0}}, round_im};
 
   always @(posedge clk) begin
-    out_re <= high_re_reg + {{(WIDTH - 3) {1'b0}}, step_re};
-    out_im <= high_im_reg + {{(WIDTH - 3) {1'b0}}, step_im};
+    out_re <= high_re_reg + {{(WIDTH - CARRY_W) {1'b0}}, step_re};
+    out_im <= high_im_reg + {{(WIDTH - CARRY_W) {1'b0}}, step_im};
   end
 
   // Tag pipeline
