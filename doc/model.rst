@@ -137,11 +137,20 @@ test that disagrees with one of them is resolved in the specification first.
 Limits
 ------
 
-The model covers one run from its start. It fails, rather than guessing, in
-these cases:
+A write of 0 to ``CTRL.ENABLE`` stops the timeline in the next cycle, and a
+later write of 1 starts a new run in the cycle after it, with every generation
+advanced again and the hop numbers restarting at 0. The stopped run still
+beamforms the resolved samples of its unfinished hop. With ``reset_at`` in
+``case.txt`` the model keeps what was finished before the reset, lists nothing
+after it and expects every status register to read zero.
 
-* ``reset_at`` in ``case.txt`` (reset under traffic) and a second write of
-  ``CTRL.ENABLE`` = 1. A write of 0 stops the timeline in the next cycle.
+The model fails, rather than guessing, in these cases:
+
+* A restart, or a reset, that may fall while a unit is still busy with the
+  previous run. The model takes a chirp to be finished 4N + 100 cycles after
+  its last sample plus two beamformer passes of 8C + 8 cycles per slot, and a
+  hop to be finished after its last record. A run enabled again after a reset
+  is not modelled.
 * An accepted strobe that finds no surely free chirp bank while a bank's
   read-out may still run. The specification bounds the read-out only by the
   chirp latency, so the model treats a bank as busy until 4N + 100 cycles

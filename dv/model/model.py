@@ -10,7 +10,7 @@ import stft
 from bf import Beamformer
 from caseio import read_adc, read_apb, read_case
 from clutter import Clutter
-from common import Build, ModelError, steering
+from common import K_CLUT_MAX, Build, ModelError, steering
 from ingest import ingest
 from regs import IRQ_ALARM, IRQ_CANDIDATE, IRQ_HOP_DONE, RegisterFile, StatusBits
 from rfft import range_profiles
@@ -34,20 +34,19 @@ class SlotState:
         self.count = 0
 
 
-class Model:
-    def __init__(self, case_dir):
-        self.case_dir = case_dir
-        self.options = read_case(case_dir / "case.txt")
-        self.build = Build(self.options["build"])
-        self.adc = read_adc(case_dir / "adc.txt")
-        if self.adc.build != self.build.name:
-            raise ModelError(f"adc.txt is for the {self.adc.build} build, case.txt for {self.build.name}")
-        self.writes = read_apb(case_dir / "apb.txt")
-        self.hops = int(self.options["hops"])
-        if "reset_at" in self.options:
-            raise ModelError("reset under traffic (reset_at) is not modelled")
-        self.regs = RegisterFile(self.build, self.writes)
-        self.status = StatusBits()
+class Run:
+    """One run, from the cycle the run starts to its stop."""
+
+    def __init__(self, model, start, stop, hops):
+        self.model = model
+        self.options = model.options
+        self.build = model.build
+        self.adc = model.adc
+        self.regs = model.regs
+        self.status = model.status
+        self.start = start
+        self.stop = stop
+        self.hops = hops
 
     def log(self, text):
         print(f"model: {text}", flush=True)
@@ -58,15 +57,13 @@ class Model:
         latency = self.options.get("bank_free_latency")
         self.timeline = Timeline(build, self.regs, self.adc, self.status,
                                  None if latency is None else int(latency))
-        self.timeline.run_until(self.hops, budget, self.regs.ctrl_stop_cycle())
+        self.timeline.run_until(self.hops, budget, self.stop, self.start)
         self.slots = self.timeline.resolved_slots(self.hops)
         self.completed_hops = [h for h in range(self.hops) if h in self.timeline.t_end]
         self.log(f"timeline resolved {len(self.slots)} ramp slots, "
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()
         self._hops()
-        self._drops()
-        self._status()
         return self
 
     # Ingest, range FFT and clutter for every complete chirp
@@ -105,7 +102,8 @@ class Model:
     def _initial_table(self, params):
         table = []
         for cfg in params["slots"]:
-            table.append(Entry(live=cfg["manual"], manual=cfg["manual"], generation=1,
+            generation = (self.model.generations[len(table)] + 1) & 0xFF
+            table.append(Entry(live=cfg["manual"], manual=cfg["manual"], generation=generation,
                                range_start=cfg["range_start"], span=cfg["span"],
                                angle=cfg["angle"]))
         return table
@@ -152,7 +150,20 @@ class Model:
         table = None
         params = None
 
-        for h in self.completed_hops:
+        # A stopped run still beamforms the resolved samples of its unfinished hop
+        hops = list(self.completed_hops)
+        partial = {}
+        unfinished = len(self.completed_hops)
+        resolved = {s.k for s in self.slots}
+        count = 0
+        while count < 16 and all((16 * unfinished + count) * build.num_tx + t in resolved
+                                 for t in range(build.num_tx)):
+            count += 1
+        if count and unfinished < self.hops:
+            hops.append(unfinished)
+            partial[unfinished] = count
+
+        for h in hops:
             hop_params = self.timeline.hop_set(h).per_hop()
 
             # Swap the track table
@@ -171,15 +182,15 @@ class Model:
                 s.maxima.append(0)
 
             # Beamform the hop's slow-time samples
-            ms = list(range(16 * h, 16 * h + 16))
+            ms = list(range(16 * h, 16 * h + partial.get(h, 16)))
             vectors = [self._sample_vectors(m) for m in ms]
             good = [i for i, v in enumerate(vectors) if v is not None]
             if good:
                 y_re = np.stack([vectors[i][0] for i in good])
                 y_im = np.stack([vectors[i][1] for i in good])
             for i, entry in enumerate(table):
-                q_re = np.zeros(16, dtype=np.int64)
-                q_im = np.zeros(16, dtype=np.int64)
+                q_re = np.zeros(len(ms), dtype=np.int64)
+                q_im = np.zeros(len(ms), dtype=np.int64)
                 if good:
                     r_part, i_part = bf.samples(y_re, y_im, entry.range_start, entry.span,
                                                 entry.angle, state[i].centroid)
@@ -194,6 +205,9 @@ class Model:
                 self.ring_lines.append((h, offset, [(int(self.ring_gap[i, m]), int(self.ring_re[i, m]),
                                                      int(self.ring_im[i, m]))
                                                     for i in range(build.slots)]))
+
+            if h in partial:
+                break
 
             # Columns, features and events
             clip = 0
@@ -250,7 +264,87 @@ class Model:
                 if params["track_en"]:
                     track_hop(self.tracker, tracked, held, self.hop_power[h], last[0], last[1],
                               steer, params)
+        if table is not None:
+            self.model.generations = [entry.generation for entry in table]
+        else:
+            self.model.generations = [(g + 1) & 0xFF for g in self.model.generations]
         self.log(f"hop engine produced {len(self.records)} records and {len(self.columns)} columns")
+
+    def _record(self, h, i, entry, s, f, valid, e, gaps, clip, alarm_entered, candidate_entered):
+        timer = s.timer if s.state == event.CANDIDATE else s.count if s.state == event.STILL_CHECK else 0
+        beat0 = ((h & 0xFFFFFFFF) | i << 32 | entry.generation << 36 | s.state << 44
+                 | entry.live << 47 | valid << 48 | f["below_floor"] << 49 | alarm_entered << 50
+                 | candidate_entered << 51 | 0 << 52 | entry.manual << 53
+                 | (entry.range_start & 0xFF) << 56)
+        beat1 = f["total"] | f["band0"] << 16 | f["band1"] << 32 | (e & 0x1F) << 48 | (gaps & 0xFF) << 56
+        beat2 = ((f["c16"] & 0xFFF) | f["d16"] << 16 | (f["env10"] & 0xFF) << 32
+                 | (f["env90"] & 0xFF) << 40 | f["swing"] << 48 | (entry.angle & 0xF) << 56
+                 | (entry.span & 0xF) << 60)
+        beat3 = (timer & 0xFFF) | (clip & 0xF) << 12
+        return [beat0, beat1, beat2, beat3]
+
+
+class Model:
+    def __init__(self, case_dir):
+        self.case_dir = case_dir
+        self.options = read_case(case_dir / "case.txt")
+        self.build = Build(self.options["build"])
+        self.adc = read_adc(case_dir / "adc.txt")
+        if self.adc.build != self.build.name:
+            raise ModelError(f"adc.txt is for the {self.adc.build} build, case.txt for {self.build.name}")
+        self.writes = read_apb(case_dir / "apb.txt")
+        self.hops = int(self.options["hops"])
+        self.reset_at = int(self.options["reset_at"]) if "reset_at" in self.options else None
+        if self.reset_at is not None:
+            for when, addr, data in self.writes:
+                if when >= self.reset_at and (addr & 0xFFC) == 0x010 and data & 1:
+                    raise ModelError(f"run enabled again at cycle {when} after the reset: not modelled")
+            self.writes = [w for w in self.writes if w[0] < self.reset_at]
+        self.regs = RegisterFile(self.build, self.writes)
+        self.status = StatusBits()
+        self.generations = [0] * self.build.slots
+
+    def log(self, text):
+        print(f"model: {text}", flush=True)
+
+    def _busy_until(self, run):
+        """Latest cycle at which a unit of a stopped run may still be busy."""
+        build = self.build
+        last = [s.last_cycle for s in run.slots if not s.gap]
+        busy = max(last, default=-1) + 4 * build.n + K_CLUT_MAX + 2 * (8 * build.channels + 8) * build.slots
+        if run.release:
+            busy = max(busy, max(run.release.values()) + 4 * build.slots)
+        return busy
+
+    def run(self):
+        self.runs = []
+        start = -1
+        hops_left = self.hops
+        for stop, restart in self.regs.run_segments():
+            if self.reset_at is not None and (stop is None or stop > self.reset_at):
+                stop, restart = self.reset_at, None
+            run = Run(self, start, stop, hops_left).run()
+            self.runs.append(run)
+            hops_left -= len(run.completed_hops)
+            if restart is None or hops_left <= 0:
+                break
+            if restart <= self._busy_until(run):
+                raise ModelError(f"restart at cycle {restart}: whether STATUS.BUSY is low depends on "
+                                 f"timing the specification does not fix")
+            self.log(f"run stopped at cycle {stop}, restarted at cycle {restart}")
+            start = restart
+
+        if self.reset_at is not None:
+            self._check_reset()
+
+        # Both streams over every run
+        self.records = [(h, run.release[h], run.timeline.t_end[h], beats)
+                        for run in self.runs for h, beats in run.records]
+        self.columns = [(h, run.release[h], run.timeline.t_end[h], beats)
+                        for run in self.runs for h, beats in run.columns]
+        self._drops()
+        self._status()
+        return self
 
     def _stream_drops(self, items, capacity, stall_until, error):
         """items: (hop, first entry cycle, last entry cycle, beats). Returns the kept flags."""
@@ -282,32 +376,38 @@ class Model:
 
         # Records enter at their release time, columns while the hop's decisions form
         stall = int(self.options.get("evt_stall_until", -1))
-        items = [(h, self.release[h], self.release[h] + tail, 4) for h, _ in self.records]
+        items = [(h, release, release + tail, 4) for h, release, end, _ in self.records]
         kept = self._stream_drops(items, build.evt_fifo_beats, stall, "EVT_DROP")
         self.records = [r for r, k in zip(self.records, kept) if k]
         stall = int(self.options.get("spec_stall_until", -1))
-        items = [(h, self.timeline.t_end[h], self.release[h] + tail, 130) for h, _ in self.columns]
+        items = [(h, end, release + tail, 130) for h, release, end, _ in self.columns]
         kept = self._stream_drops(items, build.spec_fifo_beats, stall, "SPEC_DROP")
         self.columns = [c for c, k in zip(self.columns, kept) if k]
 
-    def _record(self, h, i, entry, s, f, valid, e, gaps, clip, alarm_entered, candidate_entered):
-        timer = s.timer if s.state == event.CANDIDATE else s.count if s.state == event.STILL_CHECK else 0
-        beat0 = ((h & 0xFFFFFFFF) | i << 32 | entry.generation << 36 | s.state << 44
-                 | entry.live << 47 | valid << 48 | f["below_floor"] << 49 | alarm_entered << 50
-                 | candidate_entered << 51 | 0 << 52 | entry.manual << 53
-                 | (entry.range_start & 0xFF) << 56)
-        beat1 = f["total"] | f["band0"] << 16 | f["band1"] << 32 | (e & 0x1F) << 48 | (gaps & 0xFF) << 56
-        beat2 = ((f["c16"] & 0xFFF) | f["d16"] << 16 | (f["env10"] & 0xFF) << 32
-                 | (f["env90"] & 0xFF) << 40 | f["swing"] << 48 | (entry.angle & 0xF) << 56
-                 | (entry.span & 0xF) << 60)
-        beat3 = (timer & 0xFFF) | (clip & 0xF) << 12
-        return [beat0, beat1, beat2, beat3]
+    def _check_reset(self):
+        """Everything the model lists must be finished before the reset, everything else lost."""
+        build = self.build
+        run = self.runs[-1]
+        for h in run.completed_hops:
+            if run.timeline.t_end[h] < self.reset_at <= run.release[h] + 4 * build.slots:
+                raise ModelError(f"reset at cycle {self.reset_at} falls while hop {h} is decided")
+        last = [s.last_cycle for s in run.slots if not s.gap]
+        latest = max(last, default=-1) + 4 * build.n + K_CLUT_MAX + 2 * (8 * build.channels + 8) * build.slots
+        if last and latest >= self.reset_at:
+            raise ModelError(f"reset at cycle {self.reset_at} may cut the processing of the chirp "
+                             f"ending at cycle {max(last)}, which the specification does not time")
+        self.log(f"reset at cycle {self.reset_at}: outputs finished before it are kept, "
+                 f"all status cleared")
 
     def _status(self):
         build = self.build
-        if self.completed_hops:
-            self.status_cycle = self.release[self.completed_hops[-1]] + 4 * build.slots - 1
+        releases = [run.release[h] for run in self.runs for h in run.completed_hops]
+        if releases:
+            self.status_cycle = max(releases) + 4 * build.slots - 1
         else:
-            self.status_cycle = self.timeline.end_bound if self.timeline.end_bound != float("inf") else 0
+            bound = self.runs[-1].timeline.end_bound
+            self.status_cycle = bound if bound != float("inf") else 0
         self.err_status, self.err_counts, self.irq_status = self.status.final(
             self.writes, self.status_cycle)
+        if self.reset_at is not None:
+            self.err_status, self.err_counts, self.irq_status = 0, [0] * len(self.err_counts), 0

@@ -157,17 +157,26 @@ class RegisterFile:
     def run_writes(self):
         return [w for w in self.writes if w[0] >= 0]
 
-    def ctrl_stop_cycle(self):
-        """Cycle from which the run is stopped by a write of CTRL.ENABLE = 0."""
-        for when, addr, data in self.writes:
-            if when >= 0 and (addr & 0xFFC) == REG_CTRL:
-                if data & 1:
-                    raise ModelError(f"CTRL.ENABLE rewritten to 1 at cycle {when}: a restart is not modelled")
-                return when + 1
+    def run_segments(self):
+        """(stop cycle, restart cycle) of each run from CTRL.ENABLE writes, None where absent."""
         for when, addr, data in self.writes:
             if when < 0 and (addr & 0xFFC) == REG_CTRL and not data & 1:
                 raise ModelError("CTRL.ENABLE cleared before the run: no run to model")
-        return None
+        segments = []
+        running = True
+        stop = None
+        for when, addr, data in self.writes:
+            if when < 0 or (addr & 0xFFC) != REG_CTRL:
+                continue
+            if running and not data & 1:
+                running = False
+                stop = when + 1
+            elif not running and data & 1:
+                running = True
+                segments.append((stop, when + 1))
+                stop = None
+        segments.append((stop, None))
+        return segments
 
 
 class StatusBits:

@@ -18,44 +18,41 @@ def write_lines(path, lines):
 
 def write_outputs(model, out):
     build = model.build
+    chirps, cv, hp, ring, timing = [], [], [], [], []
+    for run in model.runs:
+        # Ramp slots
+        for s in run.slots:
+            pair = [run.timeline.slots.get(s.k - s.tx + t) for t in range(build.num_tx)]
+            sample_gap = any(p is not None and p.gap for p in pair)
+            chirps.append(f"{s.hop} {s.sample} {s.tx} {int(s.gap)} {s.cause} {s.clip:x} "
+                          f"{int(sample_gap)} {s.last_cycle}")
 
-    # Ramp slots
-    lines = []
-    for s in model.slots:
-        sample_gap = any(model.timeline.slots[s.k - s.tx + t].gap
-                         for t in range(build.num_tx)
-                         if (s.k - s.tx + t) in model.timeline.slots)
-        lines.append(f"{s.hop} {s.sample} {s.tx} {int(s.gap)} {s.cause} {s.clip:x} "
-                     f"{int(sample_gap)} {s.last_cycle}")
-    write_lines(out / "exp_chirps.txt", lines)
+        # Channel vectors and hop power
+        for s in run.slots:
+            if s.k in run.cv:
+                y_re, y_im = run.cv[s.k]
+                words = [hexw(pack_complex(re, im), 12)
+                         for re_row, im_row in zip(y_re, y_im) for re, im in zip(re_row, im_row)]
+                cv.append(f"{s.hop} {s.sample} {s.tx} " + " ".join(words))
+        hp += [f"{h} " + " ".join(hexw(p, 14) for p in run.hop_power[h]) for h in sorted(run.hop_power)]
 
-    # Channel vectors and hop power
-    lines = []
-    for s in model.slots:
-        if s.k in model.cv:
-            y_re, y_im = model.cv[s.k]
-            words = [hexw(pack_complex(re, im), 12)
-                     for re_row, im_row in zip(y_re, y_im) for re, im in zip(re_row, im_row)]
-            lines.append(f"{s.hop} {s.sample} {s.tx} " + " ".join(words))
-    write_lines(out / "exp_cv.txt", lines)
-    write_lines(out / "exp_hp.txt",
-                [f"{h} " + " ".join(hexw(p, 14) for p in model.hop_power[h])
-                 for h in sorted(model.hop_power) if h in model.completed_hops])
+        # Ring samples and hop ends
+        for h, sample, values in run.ring_lines:
+            words = [hexw(gap << 48 | pack_complex(re, im), 13) for gap, re, im in values]
+            ring.append(f"{h} {sample} " + " ".join(words))
+        timing += [f"{h} {run.timeline.t_end[h]}" for h in run.completed_hops]
 
-    # Ring samples
-    lines = []
-    for h, sample, values in model.ring_lines:
-        words = [hexw(gap << 48 | pack_complex(re, im), 13) for gap, re, im in values]
-        lines.append(f"{h} {sample} " + " ".join(words))
-    write_lines(out / "exp_ring.txt", lines)
+    write_lines(out / "exp_chirps.txt", chirps)
+    write_lines(out / "exp_cv.txt", cv)
+    write_lines(out / "exp_hp.txt", hp)
+    write_lines(out / "exp_ring.txt", ring)
+    write_lines(out / "exp_timing.txt", timing)
 
-    # Streams, timing and status
+    # Streams and status
     write_lines(out / "exp_columns.txt",
-                [" ".join(hexw(b, 8) for b in beats) for h, beats in model.columns])
+                [" ".join(hexw(b, 8) for b in item[-1]) for item in model.columns])
     write_lines(out / "exp_records.txt",
-                [" ".join(hexw(b, 16) for b in beats) for h, beats in model.records])
-    write_lines(out / "exp_timing.txt",
-                [f"{h} {model.timeline.t_end[h]}" for h in model.completed_hops])
+                [" ".join(hexw(b, 16) for b in item[-1]) for item in model.records])
     lines = [f"ERR_STATUS {model.err_status:08x}"]
     lines += [f"ERR_COUNT {e} {model.err_counts[e]}" for e in range(len(ERR_NAMES))]
     lines.append(f"IRQ_STATUS {model.irq_status:08x}")

@@ -163,8 +163,9 @@ class Timeline:
         self._resolve(k, cycle, CAUSE_MISSING)
         self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing)
 
-    def run_until(self, hops, budget=None, stop_cycle=None):
+    def run_until(self, hops, budget=None, stop_cycle=None, start_cycle=-1):
         self.hops = hops
+        self.loads = {0: start_cycle}
         self.end_bound = INF if budget is None else budget
         self.anchored = False
         self.acq = None
@@ -176,8 +177,8 @@ class Timeline:
         strobes = self.adc.strobes
         n = self.build.n
         r = self.build.ramps_per_hop
-        d_idx = 0
-        s_idx = 0
+        d_idx = int(np.searchsorted(cycles, start_cycle, side="left"))
+        s_idx = bisect.bisect_left([c for c, _ in strobes], start_cycle)
         stop = INF if stop_cycle is None else stop_cycle
 
         while True:

@@ -255,9 +255,7 @@ def run_case(folder, build, ramps, hops, change=None, extra=None, options=None):
     events = schedule(build, ramps, change) + list(extra or [])
     stimulus.write_case(folder, build, ramps, spacing=SP, tol=TOL, hops=hops, events=events,
                         options=options)
-    model = Model(Path(folder))
-    model.run()
-    return model
+    return Model(Path(folder)).run().runs[0]
 
 
 def counts(model):
@@ -378,7 +376,7 @@ def test_timeline():
     events = schedule("large", 64, shifted)
     stimulus.write_case(tmp / "reanchor4", "large", 64, spacing=SP, tol=TOL, hops=2, events=events,
                         apb=["-1 108 00000004"])
-    m = Model(tmp / "reanchor4").run()
+    m = Model(tmp / "reanchor4").run().runs[0]
     check(slot_view(m, 8)[:2] == (True, 1), f"slot 8 {slot_view(m, 8)}")
     check(slot_view(m, 9) == (True, 5, e(8) + 500), f"slot 9 {slot_view(m, 9)}")
     check(slot_view(m, 10) == (False, 0, e(8) + 500 + 512), f"slot 10 {slot_view(m, 10)}")
