@@ -175,7 +175,9 @@ def main():
         seen.add((cycle, order))
         lines.append(text)
     last_strobe = max(entry["cycle"] for entry in schedule if entry["present"])
-    end = max(events[-1][0] + 1, last_strobe + tol + 2)
+    # Stop the run half a spacing after the last ramp, clear of both the
+    # last chirp's hand-off to read-out and the next window's closing
+    end = max(events[-1][0] + 1, last_strobe + tol + 2) + spacing // 2
     end = spec.get("end", end)
     lines.append(f"E {end}")
     with open(args.out / "adc.txt", "w") as handle:

@@ -32,7 +32,8 @@ module brk_rsp_sva #(
   // Outputs held low in reset
   a_reset_quiet: assert property (@(posedge clk)
       !rst_n |-> !m_axis_evt_tvalid && !m_axis_spec_tvalid && !s_apb_pready && !irq)
-    else $error("output active while rst_n is low");
+    else $error("output active while rst_n is low: evt %b spec %b pready %b irq %b",
+                m_axis_evt_tvalid, m_axis_spec_tvalid, s_apb_pready, irq);
 
   // Known control outputs outside reset
   a_known: assert property (@(posedge clk) disable iff (!rst_n)

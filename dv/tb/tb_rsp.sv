@@ -126,6 +126,7 @@ module tb_rsp #(
   string  exp_status[$];
   int     mismatches[string];
   int     matched[string];
+  int     covered[string];
 
   // Output files
   int fd_records, fd_columns, fd_ring, fd_cv, fd_hp, fd_chirps, fd_timing;
@@ -200,7 +201,8 @@ module tb_rsp #(
       errors++;
       if (mismatches[stream] <= SHOW) begin
         $display("ERROR: %s item %0d differs at cycle %0d (%0d fields expected, %0d seen)",
-                 stream, matched[stream] + mismatches[stream] - 1, edge_count - origin,
+                 stream, (matched.exists(stream) ? matched[stream] : 0) + mismatches[stream] - 1,
+                 edge_count - origin,
                  want.size(), got.size());
         for (int i = 0; i < want.size() && i < got.size() && shown < 8; i++)
           if (i != skip_field && want[i] != got[i]) begin
@@ -465,6 +467,17 @@ module tb_rsp #(
     end
   endtask
 
+  task automatic count_record(logic [63:0] beat0, logic [63:0] beat3);
+    covered[$sformatf("event state %0d", beat0[46:44])]++;
+    if (beat0[47]) covered["record live"]++;
+    if (beat0[48]) covered["column valid"]++;
+    if (beat0[49]) covered["below floor"]++;
+    if (beat0[50]) covered["alarm entered"]++;
+    if (beat0[51]) covered["candidate entered"]++;
+    if (beat0[52]) covered["released late"]++;
+    if (beat3[15:12] != 0) covered["record clip flags"]++;
+  endtask
+
   always @(posedge clk) begin
     longint cycle;
     string  line;
@@ -483,12 +496,14 @@ module tb_rsp #(
           check_release(record_hop, cycle, !evt_valid_before);
         end
       end
+      if (evt_tvalid && !evt_tready) covered["record stalled"]++;
       if (evt_tvalid && evt_tready) begin
         record_beats[record_beat] = evt_tdata;
         if (record_beat == 3) begin
           line = $sformatf("%016h %016h %016h %016h", record_beats[0], record_beats[1],
                            record_beats[2], record_beats[3]);
           score("records", exp_records, line, fd_records);
+          count_record(record_beats[0], record_beats[3]);
           record_beat = 0;
           record_presented = 1'b0;
         end else begin
@@ -507,9 +522,11 @@ module tb_rsp #(
 
   always @(posedge clk) begin
     string line;
+    if (rst_n && spec_tvalid && !spec_tready) covered["column stalled"]++;
     if (!rst_n) begin
       column_beat = 0;
     end else if (spec_tvalid && spec_tready) begin
+      if (column_beat == 0 && spec_tdata[13]) covered["valid column streamed"]++;
       column_beats[column_beat] = spec_tdata;
       if (column_beat == 129) begin
         line = "";
@@ -564,6 +581,11 @@ module tb_rsp #(
     first = desc[49];
     last = desc[50];
     sample_gap = desc[51];
+
+    // Count descriptor cover points
+    covered[$sformatf("chirp cause %0d", cause)]++;
+    if (clip != 0) covered["chirp clipped"]++;
+    if (sample_gap && tx == NUM_TX - 1) covered["sample gap"]++;
 
     // Descriptor flags against its own slot
     if (first != (sample == 0 && tx == 0) || last != (sample == 15 && tx == NUM_TX - 1)) begin
@@ -837,7 +859,7 @@ module tb_rsp #(
     check_status();
     streams = '{"records", "columns", "ring", "channel vectors", "hop power", "chirps"};
     foreach (streams[i])
-      $display("tb: %-16s %0d matched, %0d mismatched", streams[i],
+      $display("tb: %s %0d matched, %0d mismatched", streams[i],
                matched.exists(streams[i]) ? matched[streams[i]] : 0,
                mismatches.exists(streams[i]) ? mismatches[streams[i]] : 0);
     if (pending() > 0) begin
@@ -846,6 +868,7 @@ module tb_rsp #(
                exp_records.size(), exp_columns.size(), exp_ring.size(), exp_cv.size(),
                exp_hp.size(), exp_chirps.size());
     end
+    foreach (covered[name]) $display("tb: cover %s %0d", name, covered[name]);
     if (dec_max >= 0)
       $display("tb: decision latency %0d to %0d cycles (L_DEC %0d, target %0d), %0d hops checked exactly",
                dec_min, dec_max, L_DEC, DEC_GOAL, dec_exact);

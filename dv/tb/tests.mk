@@ -29,8 +29,12 @@ $(foreach case,$(TOP_SMALL),$(eval $(call TOP_TEST,$(case),small)))
 $(foreach case,$(TOP_LARGE),$(eval $(call TOP_TEST,$(case),large)))
 
 # Build the testbench with line and branch coverage (not part of make test)
-.PHONY: tb-coverage-small tb-coverage-large
-tb-coverage-%:
-	@echo "== coverage build of the $* testbench"
+define TB_COVERAGE
+.PHONY: tb-coverage-$(1)
+tb-coverage-$(1):
+	@echo "== coverage build of the $(1) testbench"
 	verilator --binary --timing --assert --coverage --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_rsp -f rtl/brk_$*.f $(TB_FILES) --Mdir $(BUILD_DIR)/coverage/$* -j 0
+	  --top-module tb_rsp -f rtl/brk_$(1).f $(TB_FILES) --Mdir $(BUILD_DIR)/coverage/$(1) -j 0
+endef
+
+$(foreach build,small large,$(eval $(call TB_COVERAGE,$(build))))

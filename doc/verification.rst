@@ -1,0 +1,316 @@
+Bracken-RSP top-level verification
+==================================
+
+The top-level tests drive ``brk_rsp`` with synthetic radar data and compare
+everything the block produces with the bit-exact model. Each test is a
+scenario file in ``dv/tests/cases/``. Its make target runs four steps in a
+case folder ``build/cases/<name>/``:
+
+#. The plant (``dv/plant/make_case.py``) turns the scenario into the ADC
+   stimulus ``adc.txt``, the register writes ``apb.txt`` and the settings
+   ``case.txt``.
+#. The model (``dv/model/run_model.py``) reads those files and writes the
+   expected outputs ``exp_*.txt``.
+#. The simulator runs the testbench ``tb_rsp`` on the build named by the
+   scenario. The testbench compares every output with the model as it
+   arrives, writes what it saw to ``act_*.txt`` and ends with PASS or FAIL.
+#. The accuracy check (``dv/model/check_accuracy.py``) holds the streamed
+   columns to the accuracy targets. It runs whenever the model expects
+   columns.
+
+Run one test with ``make test-top-small-walk`` and every registered test with
+``make test``. ``SEED`` selects both the simulator seed and the random start
+state of the DUT's registers (``make test-top-small-walk SEED=7``).
+
+
+Plant
+-----
+
+The front end synthesizes real 12-bit beat signals on four RX lanes from
+point scatterers. A wall-mounted sensor sits 2.0 m above the floor and looks
+along +y. The ramp sweeps 4 GHz from 60 GHz at 20 Msps, so range bin k lies at
+k x 3.75 cm. RX lane l is at l half wavelengths along x, and TX1 moves the
+virtual array by four elements. A scatterer at range R and direction cosine u
+adds a cosine of the beat frequency with carrier phase 4 pi R / lambda plus
+pi u per element, and an amplitude set by its reflectivity over R squared.
+TX leakage is a strong fixed return at 5 cm. Receiver noise, a DC offset per
+lane and the ADC gain are applied before rounding and clipping to -2048 and
+2047.
+
+Ramp k is taken at physical time k x 100 us in the large build (TX0 then TX1)
+and k x 200 us in the small build. The cycle timing of the file is separate:
+strobe k is placed at ``first_strobe`` + k x ``spacing`` and its samples
+follow at ``interval`` cycles. The RTL tests use one sample set per cycle and
+a spacing of 2,400 cycles (small) or 3,000 cycles (large) with a tolerance of
+16.
+
+The body model places twelve points (head, chest, abdomen, pelvis, arms,
+hands, knees and feet) with their own reflectivities. Activities are timed in
+seconds and may start before time 0, so a run of a few hops can begin in the
+middle of a motion. The activities are ``walk``, ``sit``, ``bed`` (lie on a
+bed), ``stand``, ``bend``, ``fall`` (forward, back, left or right, tipping
+about the feet with an angle that grows with time squared), ``slump`` and
+``floor``. The chest and abdomen breathe by 4 mm at 0.25 Hz. A fall moves the
+body down and away from the sensor, so its velocity is negative. The rooms
+``bathroom`` and ``bedroom`` add walls and furniture as static scatterers.
+
+Scenario file
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``build``, ``seed``, ``hops``
+     - Build, random seed, hops of stimulus and of expected output
+   * - ``spacing``, ``interval``, ``tol``, ``first_strobe``, ``jitter``
+     - Cycle timing of the strobes and samples; jitter moves each strobe by up
+       to that many cycles
+   * - ``scene``
+     - ``room``, ``bodies``, ``targets`` (fixed reflectors with an optional
+       vibration), ``gain``, ``adc_gain``, ``noise``, ``leak``
+   * - ``auto_slots``
+     - Manual slots placed on a body's chest at time 0 (range start, span,
+       angle bin)
+   * - ``registers``
+     - Writes by name with a value or a field dictionary, at ``pre`` (before
+       the run), a cycle, ``{"hop", "ramp", "offset"}`` (from a strobe) or
+       ``{"load": h}`` (the cycle that opens the window of hop h's first slot)
+   * - ``faults``
+     - ``missing``, ``early`` (by cycles), ``wrong_tx``, ``cut_short`` (keep
+       samples), ``stop`` (the front end stops in a ramp for a number of
+       ramps), ``restart`` (the ramp sequence restarts shifted by cycles),
+       ``stray`` (sample sets outside any ramp)
+   * - ``reset``
+     - A position as in ``registers`` where ``rst_n`` is pulled low
+   * - ``flags``
+     - Testbench options copied into ``case.txt``: ``evt_backpressure``,
+       ``spec_backpressure``, ``evt_stall_until``, ``spec_stall_until``,
+       ``adc_idle x``
+   * - ``extra_ramps``
+     - Ramps added to (or removed from) the end of the stimulus
+
+The plant always writes ``RAMP_SPACING``, ``RAMP_TOL`` and ``IRQ_ENABLE``
+before the run, and clears ``CTRL.ENABLE`` half a ramp spacing after the last
+ramp. The stop freezes the error counters, so the final status reads have a
+defined value, and it lies clear of both the last chirp's read-out and the
+closing of the next slot's window.
+
+
+Testbench
+---------
+
+``dv/tb/tb_rsp.sv`` takes the build parameters from the file list, so
+``-f rtl/brk_small.f`` or ``-f rtl/brk_large.f`` selects the build. It reads
+the case folder given by ``+case=DIR``.
+
+Cycle 0 is the second cycle after the access phase of the ``STATUS`` read
+that first returns RUNNING. Before it, the testbench resets the block, reads
+``ID``, applies the writes at cycle -1 in file order and writes
+``CTRL.ENABLE``. A timed write of cycle c has its setup phase in c - 1 and its
+access phase in c, and must see ``pready`` high and ``pslverr`` low. Between
+sample sets ``adc_data`` carries random values, or X with ``adc_idle x``.
+
+The sinks are always ready unless the case asks for random backpressure (50%
+ready) or a stall until a cycle.
+
+Scoreboards
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Observed on
+     - Compared with
+   * - Records
+     - ``m_axis_evt``, four beats
+     - ``exp_records.txt``
+   * - Columns
+     - ``m_axis_spec``, 130 beats
+     - ``exp_columns.txt``
+   * - Ring samples
+     - ``obs_ring_*``, grouped by slow-time sample
+     - ``exp_ring.txt``
+   * - Channel vectors
+     - ``obs_cv_*``, closed by each complete chirp's ``chirp_done``
+     - ``exp_cv.txt``
+   * - Hop power
+     - ``obs_hp_*``, the bank of the hop 64 cycles after its last complete
+       chirp
+     - ``exp_hp.txt``
+   * - Chirp descriptors
+     - ``chirp_done_*``
+     - ``exp_chirps.txt`` (the sample-gap flag on a sample's last ramp only)
+   * - Final status
+     - APB reads of ``ERR_STATUS``, ``ERR_COUNT``, ``IRQ_STATUS``
+     - ``exp_status.txt``, and ``irq`` against the status and enables
+
+A line that differs prints its first differing fields. The testbench also
+checks that a gap writes no channel vector, that ``chirp_done`` follows the
+last ``obs_cv`` write by one cycle, and that the first and last flags of each
+descriptor agree with its sample and TX.
+
+In ``act_chirps.txt`` the last field is the last-sample cycle implied by the
+first chirp's latency, and in ``act_timing.txt`` it is the cycle of each
+hop's first record beat minus L_DEC. Both equal the model's values when the
+latencies hold.
+
+Latency monitors
+~~~~~~~~~~~~~~~~
+
+The chirp latency runs from each complete chirp's last sample set (from
+``exp_chirps.txt``) to its last ``obs_cv`` write. It must equal the first
+chirp's value on every chirp and lie inside 4N to 4N + 100 and under the
+target (1,500 cycles small, 2,600 large). The decision latency runs from
+T_end(h) (``exp_timing.txt``) to the first presented beat of hop h's first
+record. When ``tvalid`` was low in the cycle before, the beat must appear at
+exactly T_end(h) + L_DEC. Otherwise it must not appear earlier.
+
+Checkers
+~~~~~~~~
+
+``dv/tb/brk_rsp_sva.sv`` is bound into ``brk_rsp``. It asserts that
+``tvalid``, ``pready`` and ``irq`` are low in every cycle with ``rst_n`` low,
+that control outputs are never unknown outside reset, that every APB access
+phase has ``pready``, that a stalled beat holds ``tvalid``, ``tdata`` and
+``tlast``, and that ``tlast`` marks beat 3 of a record and beat 129 of a
+column. The ring checker requires every slot to be written once per
+slow-time sample and each sample's ring index to follow the last one. A ring
+index of 0 is also accepted, because a new run starts its rings again.
+
+The cycle watchdog stops a test that runs past ``budget`` in ``case.txt``
+(the end of the stimulus plus twice L_DEC, the stream drain and 20,000
+cycles). Missing expected items at the end are errors.
+
+
+Tests
+-----
+
+The small build comes first, with one manual slot at a register-set range
+and angle. Falls run with short stillness timers and thresholds set for the
+plant: ``CLUTTER`` 5, ``MOTION`` on 0x7000 and off 0x6E00, ``STILL`` enter
+0x6C00 and exit 0x7000, ``STILL_HOPS`` 2 and ``FALL_SWING`` 15. A column is
+valid once the ring holds 128 samples, from hop 7, so tests that need
+features run at least 9 hops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-static``
+     - 9
+     - 370,625
+     - A vibrating reflector in a manual slot, every output
+   * - ``top-small-walk``
+     - 9
+     - 370,625
+     - A walking person in a manual slot, every output
+   * - ``top-small-fall-forward``
+     - 16
+     - 639,425
+     - A forward fall: candidate at hop 8, alarm at hop 14
+   * - ``top-small-fall-side``
+     - 18
+     - 716,225
+     - A sideways fall at angle bin -1: alarm at hop 16
+   * - ``top-small-sit``, ``top-small-bend``
+     - 12
+     - 485,825
+     - Motion without a candidate, so no alarm
+   * - ``top-small-slump``
+     - 16
+     - 639,425
+     - A slow slump whose swing stays below FALL_SWING
+   * - ``top-small-close-fall``
+     - 16
+     - 639,425
+     - A fall close to the sensor with clipped lanes (CLIP, clip flags)
+   * - ``top-small-faults``
+     - 4
+     - 178,619
+     - Missing, early and wrong-TX strobes, a cut-short ramp, a front end
+       that stops in a ramp, stray samples, strobe jitter
+   * - ``top-small-reanchor``
+     - 4
+     - 179,525
+     - A ramp sequence restarted 900 cycles late, re-anchored after three
+       strobes
+   * - ``top-small-thresholds``
+     - 11
+     - 447,425
+     - FLOOR, MOTION and CLUTTER rewritten mid-hop, FLOOR, BAND and CLUTTER
+       written in load cycles
+   * - ``top-small-slot-move``
+     - 11
+     - 447,425
+     - Slot 0 moved and slot 1 made manual in the middle of the column
+       window, so their rings restart with no stale samples
+   * - ``top-small-backpressure``
+     - 4
+     - 181,745
+     - Random backpressure on both sinks with two live slots, X on idle ADC
+       lanes
+   * - ``top-small-stall``
+     - 5
+     - 217,025
+     - Both sinks stalled to cycle 170,000, so whole columns drop (SPEC_DROP)
+   * - ``top-small-enable``
+     - 4
+     - 178,625
+     - CTRL.ENABLE cleared during an acquisition and set again 1,000 cycles
+       later
+   * - ``top-small-reset``
+     - 3
+     - 140,225
+     - Reset during an acquisition, then an ``ID`` read whose setup phase is
+       the first cycle after reset
+   * - ``top-large-eight-slots``
+     - 9
+     - 897,477
+     - Three occupants and eight manual slots, constant decision latency with
+       every slot live
+   * - ``top-large-pair-gap``
+     - 3
+     - 321,477
+     - Missing TX1 and TX0 strobes (PAIR_GAP), a cut-short ramp and a wrong
+       TX index in the large build
+
+Cover points
+~~~~~~~~~~~~
+
+The testbench prints a count for each cover point at the end of a run. The
+bound checker adds cover properties for a stalled record, a stalled column
+and a rising ``irq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - Chirp causes 0 to 3 and 5
+     - ``top-small-faults``, ``top-small-reanchor``, ``top-large-pair-gap``
+   * - Sample gap
+     - ``top-small-faults``, ``top-large-pair-gap``
+   * - Clipped chirp and record clip flags
+     - ``top-small-close-fall``
+   * - Event states 0 to 4, candidate and alarm entered
+     - ``top-small-fall-forward``, ``top-small-fall-side``
+   * - Valid column, below floor
+     - Every test of 9 hops or more, ``top-small-thresholds``
+   * - Record and column stalled
+     - ``top-small-backpressure``, ``top-small-stall``
+
+Chirp cause 4 (OVERRUN) and the released-late flag are not reached, because
+they need a ramp spacing below the minimum.
+
+Coverage build
+~~~~~~~~~~~~~~
+
+``make tb-coverage-small`` (or ``-large``) builds the testbench with Verilator
+line, branch and user coverage into ``build/coverage/``. The binary takes the
+same ``+case=DIR`` argument. It is not part of ``make test``.
