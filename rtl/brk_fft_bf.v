@@ -29,7 +29,7 @@ module brk_fft_bf #(
   localparam SUM_W = IN_W + 1;
   localparam WORD_W = 2 * SUM_W;
 
-  // Butterfly or pass
+  // Choose butterfly or pass
   wire                 butterfly;
   wire [    SUM_W-1:0] delay_re;
   wire [    SUM_W-1:0] delay_im;
@@ -76,7 +76,7 @@ module brk_fft_bf #(
       assign result_re = butterfly ? sum_re : delay_re;
       assign result_im = butterfly ? (rotate ? minus_im : plus_im) : delay_im;
     end else begin : g_half
-      // A word holds the halved value above its dropped bit
+      // Keep the halved value above its dropped bit
       wire [IN_W-1:0] first_re;
       wire [IN_W-1:0] first_im;
       wire [IN_W-1:0] sum_re;
@@ -107,7 +107,7 @@ module brk_fft_bf #(
     end
   endgenerate
 
-  // Delay line
+  // Delay the words
   generate
     if (USE_RAM) begin : g_ram
       reg     [LOG2_DELAY-1:0] pointer_reg;
@@ -220,7 +220,7 @@ module brk_fft_bf #(
     end
   endgenerate
 
-  // Output register
+  // Register the result
   reg                 stage_valid_reg;
   reg                 stage_first_reg;
   reg [LOG2_SIZE-1:0] stage_index_reg;
@@ -279,7 +279,7 @@ module brk_fft_bf #(
     end
   endgenerate
 
-  // Twiddle after the second butterfly of a radix-2^2 step
+  // Apply the twiddle after the second butterfly of a step
   generate
     if (LOG2_STEP > 0) begin : g_twiddle
       brk_fft_twiddle #(

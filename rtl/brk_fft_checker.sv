@@ -22,7 +22,7 @@ module brk_fft_checker #(
   localparam int SCALE = IN_W + LOG2_SIZE - OUT_W;
   localparam int LATENCY = SIZE + LOG2_SIZE + SCALE + 3 * ((LOG2_SIZE - 1) / 2);
 
-  // Points seen of the open input and output frames
+  // Count the points of open frames
   int in_count;
   int out_count;
   int in_frames;
@@ -52,7 +52,7 @@ module brk_fft_checker #(
     end
   endfunction
 
-  // Input frames are whole and contiguous
+  // Check the input frames
   a_in_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, in_first}));
 
@@ -65,7 +65,7 @@ module brk_fft_checker #(
   a_in_point_inside_frame :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_first |-> in_count != 0);
 
-  // Output frames follow at the fixed latency, whole and bit-reversed
+  // Check the output frames
   a_out_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_first |-> ##LATENCY out_valid && out_first);
@@ -77,19 +77,20 @@ module brk_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_count != 0 |-> out_valid && !out_first);
 
   a_out_point_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_first |-> out_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_first |-> out_count != 0);
 
   a_out_index_reversed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> out_index == reverse(out_first ? 0 : out_count));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_index == reverse(
+      out_first ? 0 : out_count
+  ));
 
   a_out_frames_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) in_frames - out_frames <= 2);
 
   a_out_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> !$isunknown({out_index, out_re, out_im}));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+      {out_index, out_re, out_im}
+  ));
 
   a_in_data_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown({in_re, in_im}));

@@ -21,7 +21,7 @@ module brk_fft_sdf #(
   localparam NUM_STAGES = LOG2_SIZE;
   localparam SCALE = IN_W + LOG2_SIZE - OUT_W;
 
-  // Data width entering each stage, and after the last
+  // Size the links between stages
   function integer link_width;
     input integer link;
     begin
@@ -48,14 +48,14 @@ module brk_fft_sdf #(
   wire [                   BUS_W-1:0] link_re;
   wire [                   BUS_W-1:0] link_im;
 
-  // Only a halving last radix-2 step is supported
+  // Refuse an unsupported output width
   generate
     if (SCALE < 0 || SCALE > 1 || (SCALE == 1 && LOG2_SIZE % 2 == 0)) begin : g_bad_width
       brk_fft_sdf_out_w_must_be_in_w_plus_log2_size u_error ();
     end
   endgenerate
 
-  // Input register and frame index
+  // Register the input and count its points
   reg                 in_valid_reg;
   reg                 in_first_reg;
   reg [LOG2_SIZE-1:0] in_index_reg;
@@ -87,7 +87,7 @@ module brk_fft_sdf #(
   assign link_re[IN_W-1:0]         = in_re_reg;
   assign link_im[IN_W-1:0]         = in_im_reg;
 
-  // Butterfly stages, a twiddle after every second one
+  // Chain the butterfly stages
   genvar stage;
   generate
     for (stage = 0; stage < NUM_STAGES; stage = stage + 1) begin : g_stage
@@ -123,7 +123,7 @@ module brk_fft_sdf #(
     end
   endgenerate
 
-  // Outputs leave in bit-reversed order
+  // Reverse the output index
   genvar position;
   generate
     for (position = 0; position < LOG2_SIZE; position = position + 1) begin : g_reverse

@@ -30,7 +30,7 @@ module brk_fft_twiddle #(
   localparam [LOW_SUM_W-1:0] NEGATE_CARRY = PIECES;
   localparam STAGES = 2;
 
-  // Twiddle address n3 (k1 + 2 k2) of the next point
+  // Look up T(n3 (k1 + 2 k2)) for the next point
   wire [          1:0] quarter;
   wire [LOG2_STEP-1:0] base;
   reg  [LOG2_STEP-1:0] rom_addr;
@@ -56,7 +56,7 @@ module brk_fft_twiddle #(
       .data(rom_data)
   );
 
-  // Split each data part into pieces of at most 8 bits, one multiplier a piece
+  // Multiply pieces of at most 8 bits
   wire signed [COEF_W-1:0] coef_re;
   wire signed [COEF_W-1:0] coef_im;
   wire [PIECES*PRODUCT_W-1:0] rr_terms;
@@ -88,7 +88,7 @@ module brk_fft_twiddle #(
       wire        [NEED_W-1:0] ri_wide;
       wire        [NEED_W-1:0] ir_wide;
 
-      // The top piece carries the sign, the others are unsigned
+      // Sign only the top piece
       if (TOP) begin : g_signed
         assign re_slice = $signed({{(COEF_W - SLICE_W) {in_re[WIDTH-1]}}, in_re[WIDTH-1:OFFSET]});
         assign im_slice = $signed({{(COEF_W - SLICE_W) {in_im[WIDTH-1]}}, in_im[WIDTH-1:OFFSET]});
@@ -131,7 +131,7 @@ module brk_fft_twiddle #(
     end
   endgenerate
 
-  // Add the terms in two fields with the low carries across a register
+  // Add the terms in two fields
   reg     [LOW_SUM_W-1:0] low_re;
   reg     [LOW_SUM_W-1:0] low_im;
   reg     [    WIDTH-1:0] high_re;
@@ -144,7 +144,7 @@ module brk_fft_twiddle #(
   reg     [    WIDTH-1:0] high_im_reg;
   integer                 term;
 
-  // The imaginary products of the real part are subtracted as ones' complements plus one
+  // Subtract the imaginary products as ones' complements plus one
   always @(*) begin
     low_re  = NEGATE_CARRY;
     low_im  = {LOW_SUM_W{1'b0}};
@@ -189,7 +189,7 @@ module brk_fft_twiddle #(
     out_im <= high_im_reg + {{(WIDTH - CARRY_W) {1'b0}}, step_im};
   end
 
-  // Tag pipeline
+  // Delay the tags
   reg     [   STAGES-1:0] valid_pipe_reg;
   reg     [   STAGES-1:0] first_pipe_reg;
   reg     [LOG2_SIZE-1:0] index_pipe_reg [0:STAGES-1];

@@ -32,7 +32,7 @@ module brk_rfft #(
   localparam integer LAST_BIN = NUM_BINS - 1;
   localparam FLIGHT_W = 2;
 
-  // FFT core, both frames back to back
+  // Transform both frames
   wire              fft_valid;
   wire              fft_first;
   wire [LOG2_N-1:0] fft_index;
@@ -57,7 +57,7 @@ module brk_rfft #(
       .out_im   (fft_im)
   );
 
-  // Frame numbers of the frames inside the core
+  // Queue the frame numbers
   reg  [1:0] queue_count_reg;
   reg        queue_head_reg;
   reg        queue_tail_reg;
@@ -85,7 +85,7 @@ module brk_rfft #(
     end
   end
 
-  // Write each frame at natural address into its bank
+  // Write each frame into its bank
   reg               write_bank_reg;
   wire              write_bank;
   wire [LOG2_N-1:0] write_point;
@@ -107,7 +107,7 @@ module brk_rfft #(
     end
   endgenerate
 
-  // Separation pass: Z(k) then Z(N-k) for every bin
+  // Read Z(k) then Z(N-k) for every bin
   reg               pass_active_reg;
   reg  [LOG2_N-1:0] pass_count_reg;
   reg               pass_bank_reg;
@@ -116,7 +116,8 @@ module brk_rfft #(
   wire [LOG2_N-1:0] read_point;
   wire [WORD_W-1:0] read_data;
 
-  // Start three points before the frame ends, because the last three writes are read later
+  // Start three points before the frame ends. The last three words written are read later
+  // in the pass than they are written.
   assign pass_start = fft_valid & (write_point == START_POINT[LOG2_N-1:0]);
 
   always @(posedge clk) begin
@@ -150,7 +151,7 @@ module brk_rfft #(
       .rd_data(read_data)
   );
 
-  // Read tags, aligned with the read data
+  // Align the tags with the read data
   reg [       1:0] read_valid_pipe_reg;
   reg [LOG2_N-1:0] read_count_pipe_reg [0:1];
   reg [       1:0] read_bank_pipe_reg;
@@ -169,7 +170,7 @@ module brk_rfft #(
     read_bank_pipe_reg     <= {read_bank_pipe_reg[0], pass_bank_reg};
   end
 
-  // Hold Z(k) until Z(N-k) arrives, then the pair for lane b
+  // Hold the pair of words
   wire              read_valid;
   wire              read_mirror;
   wire [ BIN_W-1:0] read_bin;
@@ -204,7 +205,7 @@ module brk_rfft #(
     end
   end
 
-  // Lane a from the fresh pair, lane b one cycle later from the held pair
+  // Take lane a from the fresh pair and lane b from the held one
   wire              lane_a;
   wire [WORD_W-1:0] bin_word;
   wire [WORD_W-1:0] mirror_word;
@@ -221,13 +222,13 @@ module brk_rfft #(
   assign bin_word = lane_a ? bin_word_reg : pair_bin_reg;
   assign mirror_word = lane_a ? read_data : pair_mirror_reg;
 
-  // Lane a: Zr(k) + Zr(N-k), Zi(k) - Zi(N-k). Lane b: Zi(k) + Zi(N-k), Zr(N-k) - Zr(k)
+  // Pick the operands of each lane
   assign add_left = lane_a ? bin_word[PROF_W-1:0] : bin_word[WORD_W-1:PROF_W];
   assign add_right = lane_a ? mirror_word[PROF_W-1:0] : mirror_word[WORD_W-1:PROF_W];
   assign sub_left = lane_a ? bin_word[WORD_W-1:PROF_W] : mirror_word[PROF_W-1:0];
   assign sub_right = lane_a ? mirror_word[WORD_W-1:PROF_W] : bin_word[PROF_W-1:0];
 
-  // Halve without a wide adder: the dropped bit and the floor go to the next stage
+  // Halve the sum and difference
   assign half_sum = {add_left[PROF_W-1], add_left[PROF_W-1:1]} +
       {add_right[PROF_W-1], add_right[PROF_W-1:1]} +
       {{(PROF_W - 1) {1'b0}}, add_left[0] & add_right[0]};
@@ -288,7 +289,7 @@ module brk_rfft #(
     };
   end
 
-  // Chirps from their last input point to their last profile word
+  // Count the chirps in flight
   reg  [FLIGHT_W-1:0] flight_reg;
   wire                chirp_in;
 

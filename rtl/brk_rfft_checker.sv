@@ -29,7 +29,7 @@ module brk_rfft_checker #(
   localparam int FFT_LATENCY = N + LOG2_N + SCALE + 3 * ((LOG2_N - 1) / 2);
   localparam int LATENCY = FFT_LATENCY + N + 2;
 
-  // Position in the read-out and profile streams of a chirp
+  // Count the stream positions
   int in_count;
   int out_count;
 
@@ -43,9 +43,9 @@ module brk_rfft_checker #(
     end
   end
 
-  // Separation buffer: words written in the bank's current fill and reads still owed
+  // Track each bank's fill and pass
   logic written[2][N];
-  int   reads_left[2];
+  int reads_left[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,10 +65,11 @@ module brk_rfft_checker #(
     end
   end
 
-  // Read-out stream: frame 0 then frame 1, N points each, without a break
+  // Check the read-out stream
   a_in_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({in_valid, in_first, in_frame, in_last}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {in_valid, in_first, in_frame, in_last}
+  ));
 
   a_in_strobes_valid :
   assert property (@(posedge clk) disable iff (!rst_n) in_first || in_last |-> in_valid);
@@ -87,7 +88,7 @@ module brk_rfft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid |-> in_last == (in_count == 2 * N - 1));
 
-  // Separation buffer: no collision, no read of a stale word, no overwrite before the pass
+  // Check the separation buffer
   a_sep_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       sep_wr_en && sep_rd_en |-> sep_wr_addr != sep_rd_addr);
@@ -104,7 +105,7 @@ module brk_rfft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sep_wr_en && sep_wr_first |-> reads_left[sep_wr_addr[LOG2_N]] == 0);
 
-  // Profile stream: 2N words a chirp at a fixed latency
+  // Check the profile stream
   a_prof_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_last |-> ##LATENCY prof_valid && prof_last);

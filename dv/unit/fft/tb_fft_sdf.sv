@@ -20,26 +20,26 @@ module tb_fft_sdf;
   localparam MAX_GAP = 2 * SIZE;
   localparam CYCLE_BUDGET = FRAMES * (SIZE + MAX_GAP) + LATENCY + 2000;
 
-  reg                  clk;
-  reg                  rst_n;
-  reg                  in_valid;
-  reg                  in_first;
-  reg  [     IN_W-1:0] in_re;
-  reg  [     IN_W-1:0] in_im;
-  wire                 out_valid;
-  wire                 out_first;
-  wire [LOG2_SIZE-1:0] out_index;
-  wire [    OUT_W-1:0] out_re;
-  wire [    OUT_W-1:0] out_im;
+  reg                     clk;
+  reg                     rst_n;
+  reg                     in_valid;
+  reg                     in_first;
+  reg     [     IN_W-1:0] in_re;
+  reg     [     IN_W-1:0] in_im;
+  wire                    out_valid;
+  wire                    out_first;
+  wire    [LOG2_SIZE-1:0] out_index;
+  wire    [    OUT_W-1:0] out_re;
+  wire    [    OUT_W-1:0] out_im;
 
-  reg  [         31:0] stimulus         [0:FRAMES*SIZE-1];
-  reg  [         47:0] expected         [0:FRAMES*SIZE-1];
-  longint              first_cycle      [0:FRAMES-1];
-  longint              cycle;
-  integer              errors;
-  integer              out_frame;
-  integer              out_point;
-  string               vectors;
+  reg     [         31:0] stimulus   [0:FRAMES*SIZE-1];
+  reg     [         47:0] expected   [0:FRAMES*SIZE-1];
+  longint                 first_cycle[     0:FRAMES-1];
+  longint                 cycle;
+  integer                 errors;
+  integer                 out_frame;
+  integer                 out_point;
+  string                  vectors;
 
   brk_fft_sdf #(
       .LOG2_SIZE(LOG2_SIZE),
@@ -59,7 +59,7 @@ module tb_fft_sdf;
       .out_im   (out_im)
   );
 
-  // Clock and cycle count
+  // Run the clock and the watchdog
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -80,7 +80,7 @@ module tb_fft_sdf;
     end
   endfunction
 
-  // Gap before each frame: none, one cycle, a few cycles or a full drain
+  // Pick the gap before a frame
   function automatic integer gap_before(input integer frame);
     case (frame % 5)
       0: gap_before = (frame == 0) ? 5 : $urandom_range(MAX_GAP, LATENCY + 1);
@@ -164,8 +164,8 @@ module tb_fft_sdf;
       want_im = word[47:24];
       if ($signed(out_re) != want_re || $signed(out_im) != want_im) begin
         if (errors < 20) begin
-          $display("ERROR: frame %0d bin %0d: got %0d %0d, expected %0d %0d", out_frame,
-                   out_index, $signed(out_re), $signed(out_im), want_re, want_im);
+          $display("ERROR: frame %0d bin %0d: got %0d %0d, expected %0d %0d", out_frame, out_index,
+                   $signed(out_re), $signed(out_im), want_re, want_im);
         end
         errors++;
       end

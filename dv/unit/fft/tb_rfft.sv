@@ -20,31 +20,31 @@ module tb_rfft;
   localparam MAX_GAP = 4 * N;
   localparam CYCLE_BUDGET = CHIRPS * (2 * N + MAX_GAP) + LATENCY + 2000;
 
-  reg                       clk;
-  reg                       rst_n;
-  reg                       in_valid;
-  reg  [              31:0] in_data;
-  reg                       in_first;
-  reg                       in_frame;
-  reg                       in_last;
-  wire                      prof_valid;
-  wire [              47:0] prof_data;
-  wire [$clog2(N)-2:0]      prof_bin;
-  wire                      prof_lane;
-  wire                      prof_frame;
-  wire                      prof_first;
-  wire                      prof_last;
-  wire                      busy;
+  reg                     clk;
+  reg                     rst_n;
+  reg                     in_valid;
+  reg     [         31:0] in_data;
+  reg                     in_first;
+  reg                     in_frame;
+  reg                     in_last;
+  wire                    prof_valid;
+  wire    [         47:0] prof_data;
+  wire    [$clog2(N)-2:0] prof_bin;
+  wire                    prof_lane;
+  wire                    prof_frame;
+  wire                    prof_first;
+  wire                    prof_last;
+  wire                    busy;
 
-  reg  [              31:0] stimulus       [0:CHIRPS*2*N-1];
-  reg  [              47:0] expected       [0:CHIRPS*2*N-1];
-  longint                   last_cycle     [0:CHIRPS-1];
-  longint                   cycle;
-  integer                   errors;
-  integer                   out_chirp;
-  integer                   out_word;
-  integer                   sent;
-  string                    vectors;
+  reg     [         31:0] stimulus   [0:CHIRPS*2*N-1];
+  reg     [         47:0] expected   [0:CHIRPS*2*N-1];
+  longint                 last_cycle [    0:CHIRPS-1];
+  longint                 cycle;
+  integer                 errors;
+  integer                 out_chirp;
+  integer                 out_word;
+  integer                 sent;
+  string                  vectors;
 
   brk_rfft #(
       .NUM_TX          (NUM_TX),
@@ -68,7 +68,7 @@ module tb_rfft;
       .busy      (busy)
   );
 
-  // Clock and cycle count
+  // Run the clock and the watchdog
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -83,7 +83,7 @@ module tb_rfft;
     end
   end
 
-  // Gap between read-outs: none, one cycle, the minimum spacing's slack, or a full drain
+  // Pick the gap before a read-out
   function automatic integer gap_before(input integer chirp);
     case (chirp % 4)
       0: gap_before = (chirp == 0) ? 3 : $urandom_range(LATENCY + 1, MAX_GAP);
@@ -102,8 +102,8 @@ module tb_rfft;
     end
     $readmemh({vectors, "/stimulus.hex"}, stimulus);
     $readmemh({vectors, "/expected.hex"}, expected);
-    $display("range FFT of %0d points, %0d chirps, %0d cycles from the last input to prof_last",
-             N, CHIRPS, LATENCY);
+    $display("range FFT of %0d points, %0d chirps, %0d cycles from the last input to prof_last", N,
+             CHIRPS, LATENCY);
 
     rst_n    = 1'b0;
     in_valid = 1'b0;
@@ -212,8 +212,9 @@ module tb_rfft;
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS: %0d chirps of %0d points bit-exact, prof_last %0d cycles after the last input",
-               CHIRPS, N, LATENCY);
+      $display(
+          "PASS: %0d chirps of %0d points bit-exact, prof_last %0d cycles after the last input",
+          CHIRPS, N, LATENCY);
       $finish;
     end else begin
       $display("FAIL: %0d errors", errors);
