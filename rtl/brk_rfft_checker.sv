@@ -115,7 +115,7 @@ module brk_rfft_checker #(
 
   a_prof_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prof_valid |-> prof_frame == (out_count >= N) && prof_bin == (out_count % N) / 2 &&
+      prof_valid |-> prof_frame == (out_count >= N) && int'(prof_bin) == (out_count % N) / 2 &&
           prof_lane == out_count[0]);
 
   a_prof_first :

@@ -68,7 +68,7 @@ module tb_fft_sdf;
   initial cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > CYCLE_BUDGET) begin
+    if (cycle > longint'(CYCLE_BUDGET)) begin
       $display("FAIL: watchdog, %0d cycles without the last output", CYCLE_BUDGET);
       $fatal(1);
     end
@@ -117,8 +117,8 @@ module tb_fft_sdf;
         @(posedge clk);
         in_valid <= 1'b0;
         in_first <= 1'b0;
-        in_re    <= $urandom;
-        in_im    <= $urandom;
+        in_re    <= IN_W'($urandom);
+        in_im    <= IN_W'($urandom);
       end
       for (int point = 0; point < SIZE; point++) begin
         @(posedge clk);
@@ -150,7 +150,7 @@ module tb_fft_sdf;
         $display("ERROR: frame %0d point %0d: out_first is %0b", out_frame, out_point, out_first);
         errors++;
       end
-      if (out_first && cycle - first_cycle[out_frame] != LATENCY) begin
+      if (out_first && cycle - first_cycle[out_frame] != longint'(LATENCY)) begin
         $display("ERROR: frame %0d: latency %0d, expected %0d", out_frame,
                  cycle - first_cycle[out_frame], LATENCY);
         errors++;
@@ -159,7 +159,7 @@ module tb_fft_sdf;
         $display("ERROR: frame %0d point %0d: index %0d", out_frame, out_point, out_index);
         errors++;
       end
-      word    = expected[out_frame*SIZE+out_index];
+      word    = expected[out_frame*SIZE+int'(out_index)];
       want_re = word[23:0];
       want_im = word[47:24];
       if ($signed(out_re) != want_re || $signed(out_im) != want_im) begin

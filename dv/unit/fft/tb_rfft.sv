@@ -77,7 +77,7 @@ module tb_rfft;
   initial cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > CYCLE_BUDGET) begin
+    if (cycle > longint'(CYCLE_BUDGET)) begin
       $display("FAIL: watchdog, %0d cycles without the last profile word", CYCLE_BUDGET);
       $fatal(1);
     end
@@ -122,7 +122,7 @@ module tb_rfft;
         in_valid <= 1'b0;
         in_first <= 1'b0;
         in_last  <= 1'b0;
-        in_frame <= $urandom;
+        in_frame <= 1'($urandom);
         in_data  <= $urandom;
       end
       for (int point = 0; point < 2 * N; point++) begin
@@ -160,7 +160,7 @@ module tb_rfft;
       bin   = (out_word % N) / 2;
       lane  = out_word % 2;
       want  = expected[out_chirp*2*N+out_word];
-      if (prof_frame != frame || prof_bin != bin || prof_lane != lane) begin
+      if (int'(prof_frame) != frame || int'(prof_bin) != bin || int'(prof_lane) != lane) begin
         $display("ERROR: chirp %0d word %0d: frame %0d bin %0d lane %0d", out_chirp, out_word,
                  prof_frame, prof_bin, prof_lane);
         errors++;
@@ -181,7 +181,7 @@ module tb_rfft;
         $display("ERROR: busy low with a profile word");
         errors++;
       end
-      if (prof_last && cycle - last_cycle[out_chirp] != LATENCY) begin
+      if (prof_last && cycle - last_cycle[out_chirp] != longint'(LATENCY)) begin
         $display("ERROR: chirp %0d: prof_last %0d cycles after the last input, expected %0d",
                  out_chirp, cycle - last_cycle[out_chirp], LATENCY);
         errors++;
