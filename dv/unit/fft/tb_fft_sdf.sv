@@ -162,7 +162,7 @@ module tb_fft_sdf;
       word    = expected[out_frame*SIZE+int'(out_index)];
       want_re = word[23:0];
       want_im = word[47:24];
-      if ($signed(out_re) != want_re || $signed(out_im) != want_im) begin
+      if (int'($signed(out_re)) != int'(want_re) || int'($signed(out_im)) != int'(want_im)) begin
         if (errors < 20) begin
           $display("ERROR: frame %0d bin %0d: got %0d %0d, expected %0d %0d", out_frame, out_index,
                    $signed(out_re), $signed(out_im), want_re, want_im);
