@@ -786,6 +786,8 @@ The table for hop h+1 is formed from hop h's per-hop set:
   span and angle.
 * With TRACK_EN set, every other slot takes the tracker's result for hop h.
   With TRACK_EN clear, every other slot is free (not live).
+* A slot that is not live has range start 0, span 1 and angle 0. The
+  beamformer still writes its ring with these values.
 
 A slot's generation number (8 bits, wrapping) advances at a swap when the
 slot is born, dies, changes between manual and tracked, or is manual with a
@@ -1076,6 +1078,6 @@ the slow-time sample within the hop in bits 35:32, the TX in bit 36, the gap
 flag in bit 37, the gap cause in bits 40:38 (0 none, 1 MISSING, 2 WRONG_TX,
 3 CUT_SHORT, 4 OVERRUN, 5 REANCHOR), the clip flags in bits 44:41, the
 clutter shift in bits 48:45, first and last ramp of the hop in bits 49 and
-50, and in bit 51 whether the slow-time sample is a gap (valid on its last
-ramp). The chirp latency is measured to the cycle of a complete chirp's last
+50, and in bit 51 whether the slow-time sample is a gap on its last ramp (0
+on the other ramp of a large-build sample). The chirp latency is measured to the cycle of a complete chirp's last
 ``obs_cv_valid``.

@@ -103,9 +103,13 @@ class Run:
         table = []
         for cfg in params["slots"]:
             generation = (self.model.generations[len(table)] + 1) & 0xFF
-            table.append(Entry(live=cfg["manual"], manual=cfg["manual"], generation=generation,
-                               range_start=cfg["range_start"], span=cfg["span"],
-                               angle=cfg["angle"]))
+            if cfg["manual"]:
+                table.append(Entry(live=1, manual=1, generation=generation,
+                                   range_start=cfg["range_start"], span=cfg["span"],
+                                   angle=cfg["angle"]))
+            else:
+                table.append(Entry(live=0, manual=0, generation=generation, range_start=0, span=1,
+                                   angle=0))
         return table
 
     def _next_table(self, table, params):
@@ -123,8 +127,10 @@ class Run:
                 track = self.tracker[i]
                 entry.manual = 0
                 entry.live = int(track.kind == LIVE)
-                if track.kind != FREE:
+                if entry.live:
                     entry.range_start, entry.span, entry.angle = track.range_start, track.span, track.angle
+                else:
+                    entry.range_start, entry.span, entry.angle = 0, 1, 0
             changed = (entry.live != old.live
                        or (entry.live and entry.manual != old.manual)
                        or (entry.manual and old.manual and entry.position() != old.position()))

@@ -23,7 +23,8 @@ def write_outputs(model, out):
         # Ramp slots
         for s in run.slots:
             pair = [run.timeline.slots.get(s.k - s.tx + t) for t in range(build.num_tx)]
-            sample_gap = any(p is not None and p.gap for p in pair)
+            last_ramp = s.tx == build.num_tx - 1
+            sample_gap = last_ramp and any(p is None or p.gap for p in pair)
             chirps.append(f"{s.hop} {s.sample} {s.tx} {int(s.gap)} {s.cause} {s.clip:x} "
                           f"{int(sample_gap)} {s.last_cycle}")
 
