@@ -165,6 +165,7 @@ module tb_feat;
     int code;
     reg [31:0] band[4];
     reg [31:0] floor_code;
+    reg [HOP_CFG_W-1:0] cfg;
     reg [31:0] field[12];
     reg [BIN_POWER_W-1:0] column_bins[STFT_N];
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "give +vectors=DIR");
@@ -181,12 +182,13 @@ module tb_feat;
     repeat (3) @(posedge clk);
     for (int h = 0; h < num_hops; h++) begin
       code = $fscanf(fd, "%h %h %h %h %h", band[0], band[1], band[2], band[3], floor_code);
-      hop_evt_cfg <= '0;
-      hop_evt_cfg[HC_B0_LO_LSB+:8] <= band[0][7:0];
-      hop_evt_cfg[HC_B0_HI_LSB+:8] <= band[1][7:0];
-      hop_evt_cfg[HC_B1_LO_LSB+:8] <= band[2][7:0];
-      hop_evt_cfg[HC_B1_HI_LSB+:8] <= band[3][7:0];
-      hop_evt_cfg[HC_FLOOR_LSB+:16] <= floor_code[15:0];
+      cfg = '0;
+      cfg[HC_B0_LO_LSB+:8] = band[0][7:0];
+      cfg[HC_B0_HI_LSB+:8] = band[1][7:0];
+      cfg[HC_B1_LO_LSB+:8] = band[2][7:0];
+      cfg[HC_B1_HI_LSB+:8] = band[3][7:0];
+      cfg[HC_FLOOR_LSB+:16] = floor_code[15:0];
+      hop_evt_cfg   <= cfg;
       hop_evt_valid <= 1'b1;
       @(posedge clk);
       hop_evt_valid <= 1'b0;
@@ -226,14 +228,11 @@ module tb_feat;
           @(posedge clk);
         end
         col_bin_valid <= 1'b0;
-        col_bin_data <= 'x;
         col_done_valid <= 1'b1;
         col_info <= info;
         write_bank <= (write_bank == 2'd2) ? 2'd0 : write_bank + 2'd1;
         @(posedge clk);
         col_done_valid <= 1'b0;
-        col_info <= 'x;
-        col_bin_data <= 'x;
       end
       if ($urandom_range(0, 3) != 0) repeat ($urandom_range(1, 1500)) @(posedge clk);
     end

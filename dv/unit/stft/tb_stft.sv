@@ -148,6 +148,7 @@ module tb_stft;
     reg [31:0] hop;
     reg [31:0] clip;
     reg [31:0] gap_limit;
+    reg [HOP_CFG_W-1:0] cfg;
     reg [31:0] field[8];
     reg [31:0] gap;
     reg [31:0] re;
@@ -184,8 +185,9 @@ module tb_stft;
         u_ring.g_model.mem[address] = {gap[0], im[RING_W-1:0], re[RING_W-1:0]};
       end
       // Hop-end event with the hop's gap limit, then the beamformer's hand-off
-      hop_evt_cfg <= '0;
-      hop_evt_cfg[HC_GAP_LIM_LSB+:8] <= gap_limit[7:0];
+      cfg = '0;
+      cfg[HC_GAP_LIM_LSB+:8] = gap_limit[7:0];
+      hop_evt_cfg   <= cfg;
       hop_evt_valid <= 1'b1;
       @(posedge clk);
       hop_evt_valid <= 1'b0;
@@ -197,11 +199,11 @@ module tb_stft;
       @(posedge clk);
       bf_hop_valid <= 1'b0;
       bf_slot_info <= '1;
-      bf_hop_hop   <= 'x;
+      bf_hop_hop   <= '1;
       do @(posedge clk); while (!read_done);
       reads_done++;
       $display("tb_stft: hop %0d read at cycle %0d", h, cycle);
-      if ($urandom_range(0, 2) == 0) repeat ($urandom_range(1, 600)) @(posedge clk);
+      if ($urandom_range(0, 2) == 0) repeat (int'($urandom_range(1, 600))) @(posedge clk);
     end
     $fclose(fd);
   end
@@ -271,7 +273,7 @@ module tb_stft;
 
   always @(posedge clk)
     if (rst_n && col_done_valid)
-      done_queue.push_back(cycle + $urandom_range(0, 40));
+      done_queue.push_back(cycle + longint'($urandom_range(0, 40)));
 
   initial begin
     reg [1:0] bank;
