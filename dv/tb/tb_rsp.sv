@@ -427,6 +427,8 @@ module tb_rsp #(
   logic [63:0] record_beats[4];
   int          record_beat = 0;
   bit          record_presented = 1'b0;
+  int          hop_beats_left = 0;
+  bit          evt_drops_expected = 1'b0;
   bit          evt_valid_before = 1'b0;
   longint      record_hop = -1;
   bit          record_hop_seen = 1'b0;
@@ -494,8 +496,18 @@ module tb_rsp #(
           record_hop = evt_tdata[31:0];
           record_hop_seen = 1'b1;
           check_release(record_hop, cycle, !evt_valid_before);
+          hop_beats_left = 4 * NUM_SLOTS;
         end
       end
+
+      // The records of a hop follow each other without gaps
+      if (hop_beats_left > 0 && !evt_tvalid && !evt_drops_expected) begin
+        $display("ERROR: gap in the records of hop %0d at cycle %0d with %0d beats left",
+                 record_hop, cycle, hop_beats_left);
+        errors++;
+        hop_beats_left = 0;
+      end
+      if (evt_tvalid && evt_tready && hop_beats_left > 0) hop_beats_left--;
       if (evt_tvalid && !evt_tready) covered["record stalled"]++;
       if (evt_tvalid && evt_tready) begin
         record_beats[record_beat] = evt_tdata;
@@ -795,6 +807,7 @@ module tb_rsp #(
     longint      cycle;
     int          polls;
     string       streams[$];
+    fields_t     words;
 
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR given");
     $display("tb: case %s, build %0d TX, %0d samples, %0d slots", case_dir, NUM_TX,
@@ -811,6 +824,13 @@ module tb_rsp #(
     load_lines("exp_timing.txt", exp_timing, 1'b1);
     load_lines("exp_status.txt", exp_status, 1'b1);
     open_outputs();
+    foreach (exp_status[i]) begin
+      words = split(exp_status[i]);
+      if (words.size() == 2 && words[0] == "ERR_STATUS") begin
+        value = words[1].atohex();
+        evt_drops_expected = value[10];
+      end
+    end
     $display("tb: %0d ADC lines, %0d timed writes, expecting %0d records, %0d columns, %0d ring samples, %0d chirps",
              adc_cycle.size(), apb_cycle.size(), exp_records.size(), exp_columns.size(),
              exp_ring.size(), exp_chirps.size());

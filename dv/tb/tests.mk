@@ -33,6 +33,7 @@ define TB_COVERAGE
 .PHONY: tb-coverage-$(1)
 tb-coverage-$(1):
 	@echo "== coverage build of the $(1) testbench"
+	@mkdir -p $(BUILD_DIR)/coverage/$(1)
 	verilator --binary --timing --assert --coverage --coverage-user -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rsp -f rtl/brk_$(1).f $(TB_FILES) --Mdir $(BUILD_DIR)/coverage/$(1) -j 0
 endef
