@@ -48,6 +48,40 @@ request is seen with the table ready, and never in two cycles in a row. A
 request that arrives with no hop closed since the run start or the last swap
 is the swap for hop 0, which is acknowledged without a change.
 
+Detector and association
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Work
+     - Cycles
+   * - ``brk_track_cfar``
+     - Reads the bank one bin a cycle and runs the zero-padded stream through
+       a window of the last 46 values. The window sum Z changes by the two
+       cells that enter and the two that leave, and is accumulated 24 bits a
+       cycle. 16 n P(r) and SCALE Z are formed from 24-bit pieces and compared
+       by a 71-bit subtraction. Peaks enter a sorted list of eight.
+     - B + GUARD + TRAIN + 21
+   * - ``brk_track_angle``
+     - Reads the C channel vectors of each kept peak, then forms the four real
+       sums of every beam one channel a cycle and the exact D(a) through
+       ``brk_track_square``
+     - C per peak for the reads, C x C per peak and 25 for the beams
+   * - ``brk_track_assoc``
+     - Tests one slot and detection pair a cycle, settles shared detections
+       slot by slot, then lets the unowned detections claim free slots
+     - 9 S + 10
+
+Peaks are at least two bins apart, so a new peak is compared with a list
+that already holds the previous one. ``MAX_DET`` masks the list, whose order
+(power first, then the lower bin) is the detection order.
+
+Slots that this hop's update frees (a tentative slot that gets no detection,
+or a live slot that reaches ``DEATH``) count as free for the births of the
+same hop, as the order of the rules in the specification requires.
+
 Slot entries
 ------------
 
@@ -79,9 +113,13 @@ release of a tentative slot keep the generation. A claimed slot with
 Tests
 -----
 
-``make test-track_small`` and ``make test-track_large`` run two runs of
-twelve hops each, with random manual settings, reprogrammed slots, gap hops
-and the tracker switched on and off. The testbench compares the table after
-every swap with a model written from the specification, checks that the
-table changes only at the end of an ack cycle, and counts the channel-vector
-releases against the samples.
+``make test-track_small`` and ``make test-track_large`` first run two runs of
+twelve hops with random manual settings, reprogrammed slots, gap hops and the
+tracker switched on and off. Two runs of forty hops follow with moving
+targets in the hop power and steered channel vectors, random CFAR, gate,
+birth and death settings and random held flags. The testbench compares the
+table after every swap with a model written from the specification, checks
+that the table changes only at the end of an ack cycle, and counts the
+channel-vector releases against the samples. It fails when the tracker runs
+see no detection, birth, death, held slot, pair of equal peaks, equal beam
+power or (with more than two slots) shared detection.

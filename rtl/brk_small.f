@@ -25,6 +25,11 @@ rtl/brk_fft_sdf.v
 rtl/brk_rfft.v
 rtl/brk_clutter_power.v
 rtl/brk_clutter.v
+rtl/brk_track_add.v
+rtl/brk_track_square.v
+rtl/brk_track_cfar.v
+rtl/brk_track_angle.v
+rtl/brk_track_assoc.v
 rtl/brk_track.v
 rtl/brk_bf_queue.v
 rtl/brk_bf_coef.v

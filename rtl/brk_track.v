@@ -147,12 +147,6 @@ module brk_track #(
   end
 
   // Power bank held from its hop-power done until the tracker has read it
-  reg power_bank_reg;
-
-  always @(posedge clk) begin
-    if (core_start) power_bank_reg <= hp_done_hop[0];
-  end
-
   always @(posedge clk) begin
     if (!rst_n || run_start) begin
       bank_busy_reg <= 2'b00;
@@ -176,38 +170,110 @@ module brk_track #(
 
   assign cv_release = release_reg;
 
-  // Tracker without a detector: the power bank and channel vectors are released
-  // at once, and association assigns nothing, so tracked slots coast.
-  reg assoc_reg;
-  reg scan_reg;
-  reg vectors_reg;
+  // Detector: CA-CFAR and peak list, then the angle of each peak
+  wire [    3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
+  wire [    7:0] det_mask;
+  wire [    7:0] det_found;
+  wire [8*8-1:0] det_bin;
+  wire [8*4-1:0] peak_angle;
+  wire           cfar_done;
+  wire           cfar_busy;
+  wire           angle_busy;
+  wire           assoc_busy;
+  reg            peaks_ready_reg;
+  reg            angle_started_reg;
+  wire           angle_start = peaks_ready_reg & last_sample_reg & ~angle_started_reg;
+
+  genvar det;
+  generate
+    for (det = 0; det < 8; det = det + 1) begin : g_det_mask
+      localparam [3:0] DET_ID = det;
+      assign det_mask[det] = DET_ID < max_det;
+    end
+  endgenerate
+
+  brk_track_cfar #(
+      .NUM_BINS(NUM_BINS),
+      .BIN_W   (BIN_W)
+  ) u_cfar (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (core_start),
+      .bank      (hp_done_hop[0]),
+      .guard     (cfg_reg[HC_GUARD_LSB+:4]),
+      .train     (cfg_reg[HC_TRAIN_LSB+:4]),
+      .scale     (cfg_reg[HC_SCALE_LSB+:8]),
+      .hp_rd_en  (hp_rd_en),
+      .hp_rd_bank(hp_rd_bank),
+      .hp_rd_addr(hp_rd_addr),
+      .hp_rd_data(hp_rd_data),
+      .read_done (core_power_read),
+      .done      (cfar_done),
+      .det_valid (det_found),
+      .det_bin   (det_bin),
+      .busy      (cfar_busy)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
-      scan_reg    <= 1'b0;
-      vectors_reg <= 1'b0;
-      assoc_reg   <= 1'b0;
+    if (!rst_n || run_start || core_start) begin
+      peaks_ready_reg   <= 1'b0;
+      angle_started_reg <= 1'b0;
     end else begin
-      scan_reg    <= core_start | (scan_reg & ~core_scan_done);
-      vectors_reg <= core_vectors_read;
-      assoc_reg   <= core_assoc_start;
+      if (cfar_done) peaks_ready_reg <= 1'b1;
+      if (angle_start) angle_started_reg <= 1'b1;
     end
   end
 
-  assign core_power_read   = scan_reg & bank_busy_reg != 2'b00;
-  assign core_vectors_read = scan_reg & last_sample_reg & ~vectors_reg;
-  assign core_scan_done    = vectors_reg;
-  assign core_assoc_done   = assoc_reg;
-  assign core_assigned     = {NUM_SLOTS{1'b0}};
-  assign core_claimed      = {NUM_SLOTS{1'b0}};
-  assign core_det_range    = {(NUM_SLOTS * RANGE_W) {1'b0}};
-  assign core_det_angle    = {(NUM_SLOTS * FIELD_ANGLE_W) {1'b0}};
-  assign core_busy         = scan_reg | assoc_reg;
-  assign hp_rd_en          = 1'b0;
-  assign hp_rd_bank        = power_bank_reg;
-  assign hp_rd_addr        = {BIN_W{1'b0}};
-  assign trk_cv_rd_en      = 1'b0;
-  assign trk_cv_rd_addr    = {CV_AW{1'b0}};
+  brk_track_angle #(
+      .NUM_CH(NUM_CH),
+      .BIN_W (BIN_W)
+  ) u_angle (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (angle_start),
+      .det_valid   (det_found & det_mask),
+      .det_bin     (det_bin),
+      .cv_rd_en    (trk_cv_rd_en),
+      .cv_rd_addr  (trk_cv_rd_addr),
+      .cv_rd_data  (cv_rd_data),
+      .vectors_read(core_vectors_read),
+      .done        (core_scan_done),
+      .det_angle   (peak_angle),
+      .busy        (angle_busy)
+  );
+
+  // Association with the tracked slots
+  wire [   NUM_SLOTS-1:0] slot_active;
+  wire [   NUM_SLOTS-1:0] slot_free;
+  wire [   NUM_SLOTS-1:0] slot_expiring;
+  wire [ NUM_SLOTS*9-1:0] slot_centre;
+  wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] slot_angle;
+
+  brk_track_assoc #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_assoc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (core_assoc_start),
+      .det_valid     (det_found & det_mask),
+      .det_bin       (det_bin),
+      .det_angle     (peak_angle),
+      .slot_active   (slot_active),
+      .slot_free     (slot_free),
+      .slot_expiring (slot_expiring),
+      .slot_centre   (slot_centre),
+      .slot_angle    (slot_angle),
+      .gate_range    (cfg_reg[HC_GATE_R_LSB+:8]),
+      .gate_angle    (cfg_reg[HC_GATE_A_LSB+:4]),
+      .done          (core_assoc_done),
+      .assigned      (core_assigned),
+      .claimed       (core_claimed),
+      .slot_det_bin  (core_det_range),
+      .slot_det_angle(core_det_angle),
+      .busy          (assoc_busy)
+  );
+
+  assign core_busy = cfar_busy | angle_busy | assoc_busy;
 
   // Slots
   genvar slot;
@@ -244,13 +310,17 @@ module brk_track #(
       wire assigned = core_assigned[slot];
       wire claimed = core_claimed[slot];
       wire [RANGE_W-1:0] det_range = core_det_range[slot*RANGE_W+:RANGE_W];
-      wire [FIELD_ANGLE_W-1:0] det_angle = core_det_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W];
-      wire [SPAN_W-1:0] move_span = (state_reg == TS_FREE) ? default_span : span_reg;
-      wire [RANGE_W-1:0] span_wide = {{(RANGE_W - SPAN_W) {1'b0}}, move_span};
+      wire [FIELD_ANGLE_W-1:0] assigned_angle = core_det_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W];
+      wire [RANGE_W-1:0] span_wide = {{(RANGE_W - SPAN_W) {1'b0}}, span_reg};
+      wire [RANGE_W-1:0] default_wide = {{(RANGE_W - SPAN_W) {1'b0}}, default_span};
       wire [RANGE_W-1:0] half_span = span_wide >> 1;
+      wire [RANGE_W-1:0] half_default = default_wide >> 1;
       wire [RANGE_W:0] moved_diff = {1'b0, det_range} - {1'b0, half_span};
-      wire [          RANGE_W-1:0] moved_start =
+      wire [RANGE_W:0] claim_diff = {1'b0, det_range} - {1'b0, half_default};
+      wire [RANGE_W-1:0] moved_start =
           moved_diff[RANGE_W] ? {RANGE_W{1'b0}} : moved_diff[RANGE_W-1:0];
+      wire [RANGE_W-1:0] claim_start =
+          claim_diff[RANGE_W] ? {RANGE_W{1'b0}} : claim_diff[RANGE_W-1:0];
       wire [COUNT_W-1:0] hits_plus = hits_reg + 1'b1;
       wire [COUNT_W-1:0] misses_plus = misses_reg + 1'b1;
       reg [STATE_W-1:0] state_next;
@@ -271,7 +341,7 @@ module brk_track #(
           TS_LIVE: begin
             if (assigned & ~held) begin
               range_next  = moved_start;
-              angle_next  = det_angle;
+              angle_next  = assigned_angle;
               misses_next = {COUNT_W{1'b0}};
             end else if (~assigned & ~held) begin
               misses_next = misses_plus;
@@ -282,23 +352,22 @@ module brk_track #(
             if (assigned) begin
               hits_next  = hits_plus;
               range_next = moved_start;
-              angle_next = det_angle;
+              angle_next = assigned_angle;
               if (hits_plus >= birth_count) state_next = TS_LIVE;
             end else begin
               state_next = TS_FREE;
             end
           end
-          default: begin
-            if (claimed) begin
-              state_next  = TS_TENTATIVE;
-              range_next  = moved_start;
-              span_next   = default_span;
-              angle_next  = det_angle;
-              hits_next   = {{(COUNT_W - 1) {1'b0}}, 1'b1};
-              misses_next = {COUNT_W{1'b0}};
-            end
-          end
+          default: ;
         endcase
+        if (claimed) begin
+          state_next  = TS_TENTATIVE;
+          range_next  = claim_start;
+          span_next   = default_span;
+          angle_next  = assigned_angle;
+          hits_next   = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          misses_next = {COUNT_W{1'b0}};
+        end
       end
 
       // Next hop's entry from the closed hop's set
@@ -359,6 +428,16 @@ module brk_track #(
       end
 
       assign track_table[slot*TT_W+:TT_W] = entry_reg;
+
+      // Slot as the association sees it
+      wire [RANGE_W:0] centre = {1'b0, range_reg} + {1'b0, half_span};
+
+      assign slot_active[slot] = ~manual & (state_reg != TS_FREE);
+      assign slot_free[slot] = ~manual & (state_reg == TS_FREE);
+      assign slot_expiring[slot] = ~manual & ((state_reg == TS_TENTATIVE) |
+          ((state_reg == TS_LIVE) & ~held & (misses_plus >= death_count)));
+      assign slot_centre[slot*9+:9] = centre;
+      assign slot_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W] = angle_reg;
     end
   endgenerate
 

@@ -26,7 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hop_evt_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_last_gap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'bf_sample_gap'*"
-// Read data of the hop power and channel vectors is taken by the detector
-// stage of the tracker, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'cv_rd_data'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_rd_data'*"
+// Each adder stage passes the whole operands on and adds only its own chunk
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_add.v" -match "*'a_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_add.v" -match "*'b_*'*"
+// Carry-outs that the value ranges keep at zero: |Re|, |Im| < 2^44 and D < 2^89
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_square.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_angle.v" -match "*'beam_*'*"

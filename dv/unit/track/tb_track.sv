@@ -256,6 +256,244 @@ module tb_track #(
     end
   endfunction
 
+
+  // Reference model of the tracker, written from the specification
+  typedef logic [127:0] wide_t;
+  int steer_re[int][int];
+  int steer_im[int][int];
+  int det_count_seen = 0;
+  int births_seen = 0;
+  int deaths_seen = 0;
+  int shared_seen = 0;
+  int held_moves = 0;
+  int tie_angles = 0;
+  int equal_peaks = 0;
+
+  function automatic int round_away(input real value);
+    return (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+  endfunction
+
+  function automatic void build_steering();
+    real pi, phi;
+    pi = 3.14159265358979323846;
+    for (int a = -C / 2; a < C / 2; a++) begin
+      for (int n = 0; n < C; n++) begin
+        phi = -2.0 * pi * a * (n - (C - 1) / 2.0) / C;
+        steer_re[a][n] = round_away(16384.0 * $cos(phi));
+        steer_im[a][n] = round_away(16384.0 * $sin(phi));
+      end
+    end
+  endfunction
+
+  function automatic longint sext(input logic [23:0] value);
+    return longint'($signed(value));
+  endfunction
+
+  typedef struct {
+    int bin;
+    wide_t power;
+    int angle;
+  } det_t;
+
+  function automatic void model_detect(input logic [CFG_W-1:0] cfg, input int bank,
+                                       output det_t dets[$]);
+    int guard, train, scale, max_det;
+    wide_t power[B];
+    det_t  peaks[$];
+    guard   = cfg_field(cfg, HC_GUARD_LSB, 4);
+    train   = cfg_field(cfg, HC_TRAIN_LSB, 4);
+    scale   = cfg_field(cfg, HC_SCALE_LSB, 8);
+    max_det = cfg_field(cfg, HC_MAX_DET_LSB, 4);
+    for (int r = 0; r < B; r++) power[r] = wide_t'(power_mem[bank][r]);
+    dets.delete();
+    // CA-CFAR and local peaks
+    for (int r = 0; r < B; r++) begin
+      wide_t z, left, right;
+      int n;
+      z = 0;
+      n = 0;
+      for (int k = guard + 1; k <= guard + train; k++) begin
+        if (r - k >= 0) begin
+          z += power[r-k];
+          n++;
+        end
+        if (r + k < B) begin
+          z += power[r+k];
+          n++;
+        end
+      end
+      left  = (r > 0) ? power[r-1] : 0;
+      right = (r < B - 1) ? power[r+1] : 0;
+      if (n > 0 && 16 * n * power[r] > scale * z && power[r] > left && power[r] >= right) begin
+        det_t peak;
+        int   at;
+        peak.bin = r;
+        peak.power = power[r];
+        peak.angle = 0;
+        at = peaks.size();
+        foreach (peaks[q]) if (peaks[q].power == power[r]) equal_peaks++;
+        for (int q = 0; q < peaks.size(); q++)
+        if (power[r] > peaks[q].power) begin
+          at = q;
+          break;
+        end
+        peaks.insert(at, peak);
+      end
+    end
+    for (int q = 0; q < peaks.size() && q < max_det; q++) dets.push_back(peaks[q]);
+    // Angle of each kept peak
+    foreach (dets[q]) begin
+      wide_t best;
+      for (int a = -C / 2; a < C / 2; a++) begin
+        longint re, im;
+        wide_t d;
+        re = 0;
+        im = 0;
+        for (int n = 0; n < C; n++) begin
+          logic [47:0] y;
+          y = vector_mem[n*B+dets[q].bin];
+          re += steer_re[a][n] * sext(y[23:0]) - steer_im[a][n] * sext(y[47:24]);
+          im += steer_re[a][n] * sext(y[47:24]) + steer_im[a][n] * sext(y[23:0]);
+        end
+        d = wide_t'(re * re) + wide_t'(im * im);
+        if (re > 64'sd3037000499 || re < -64'sd3037000499 || im > 64'sd3037000499 ||
+            im < -64'sd3037000499) begin
+          d = square_wide(re) + square_wide(im);
+        end
+        if (a == -C / 2 || d > best) begin
+          if (a != -C / 2 && d == best) tie_angles++;
+          best = d;
+          dets[q].angle = a;
+        end else if (d == best) begin
+          tie_angles++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic wide_t square_wide(input longint value);
+    wide_t magnitude;
+    magnitude = (value < 0) ? wide_t'(-value) : wide_t'(value);
+    return magnitude * magnitude;
+  endfunction
+
+  function automatic int abs_int(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic void model_track(input logic [CFG_W-1:0] cfg, input int bank,
+                                      input logic [S-1:0] held);
+    det_t dets[$];
+    int gate_r, gate_a, birth, death, default_span;
+    int pick[S];
+    int pick_dist[S];
+    int owner[8];
+    bit taken[8];
+    bit assigned[S];
+    int assigned_det[S];
+    gate_r = cfg_field(cfg, HC_GATE_R_LSB, 8);
+    gate_a = cfg_field(cfg, HC_GATE_A_LSB, 4);
+    birth = cfg_field(cfg, HC_BIRTH_LSB, 4);
+    death = cfg_field(cfg, HC_DEATH_LSB, 4);
+    default_span = cfg_field(cfg, HC_SPAN_LSB, 4);
+    model_detect(cfg, bank, dets);
+    det_count_seen += dets.size();
+    // Each taking part slot picks its nearest gated detection
+    for (int i = 0; i < S; i++) begin
+      bit tracked;
+      tracked = !cfg[HC_SLOT_LSB+i*SLOT_CFG_W+SC_MANUAL];
+      pick[i] = -1;
+      pick_dist[i] = 0;
+      assigned[i] = 1'b0;
+      if (!tracked || slot_model[i].state == FREE) continue;
+      foreach (dets[j]) begin
+        int dr, da, centre;
+        centre = slot_model[i].range_start + slot_model[i].span / 2;
+        dr = abs_int(dets[j].bin - centre);
+        da = abs_int(dets[j].angle - signed4(slot_model[i].angle));
+        if (dr <= gate_r && da <= gate_a && (pick[i] < 0 || dr + da < pick_dist[i])) begin
+          pick[i] = j;
+          pick_dist[i] = dr + da;
+        end
+      end
+    end
+    // A detection picked by several slots goes to the nearest, then the lower slot
+    for (int j = 0; j < 8; j++) begin
+      int pickers;
+      owner[j] = -1;
+      pickers  = 0;
+      for (int i = 0; i < S; i++)
+      if (pick[i] == j) begin
+        pickers++;
+        if (owner[j] < 0 || pick_dist[i] < pick_dist[owner[j]]) owner[j] = i;
+      end
+      if (pickers > 1) shared_seen++;
+      taken[j] = owner[j] >= 0;
+      if (owner[j] >= 0) begin
+        assigned[owner[j]] = 1'b1;
+        assigned_det[owner[j]] = j;
+      end
+    end
+    // Updates of the taking part slots
+    for (int i = 0; i < S; i++) begin
+      bit tracked;
+      tracked = !cfg[HC_SLOT_LSB+i*SLOT_CFG_W+SC_MANUAL];
+      if (!tracked) continue;
+      if (slot_model[i].state == LIVE) begin
+        if (held[i]) begin
+          if (assigned[i]) held_moves++;
+        end else if (assigned[i]) begin
+          int r_d;
+          r_d = dets[assigned_det[i]].bin;
+          slot_model[i].range_start = (r_d - slot_model[i].span / 2 < 0) ? 0 :
+              r_d - slot_model[i].span / 2;
+          slot_model[i].angle = dets[assigned_det[i]].angle & 15;
+          slot_model[i].misses = 0;
+        end else begin
+          slot_model[i].misses++;
+          if (slot_model[i].misses >= death) begin
+            clear_tracked(i);
+            deaths_seen++;
+          end
+        end
+      end else if (slot_model[i].state == TENTATIVE) begin
+        if (assigned[i]) begin
+          int r_d;
+          r_d = dets[assigned_det[i]].bin;
+          slot_model[i].hits++;
+          slot_model[i].range_start = (r_d - slot_model[i].span / 2 < 0) ? 0 :
+              r_d - slot_model[i].span / 2;
+          slot_model[i].angle = dets[assigned_det[i]].angle & 15;
+          if (slot_model[i].hits >= birth) begin
+            slot_model[i].state = LIVE;
+            births_seen++;
+          end
+        end else begin
+          clear_tracked(i);
+        end
+      end
+    end
+    // Births: unassigned detections claim the lowest free tracked slots
+    foreach (dets[j]) begin
+      if (taken[j]) continue;
+      for (int i = 0; i < S; i++) begin
+        bit tracked;
+        tracked = !cfg[HC_SLOT_LSB+i*SLOT_CFG_W+SC_MANUAL];
+        if (tracked && slot_model[i].state == FREE) begin
+          int r_d;
+          r_d = dets[j].bin;
+          slot_model[i].state = TENTATIVE;
+          slot_model[i].hits = 1;
+          slot_model[i].misses = 0;
+          slot_model[i].span = default_span;
+          slot_model[i].range_start = (r_d - default_span / 2 < 0) ? 0 : r_d - default_span / 2;
+          slot_model[i].angle = dets[j].angle & 15;
+          break;
+        end
+      end
+    end
+  endfunction
+
   // Random per-hop set
   function automatic logic [CFG_W-1:0] random_cfg(input bit track_en, input int manual_rate);
     logic [CFG_W-1:0] cfg;
@@ -369,11 +607,78 @@ module tb_track #(
       bf_sample_gap   = 1'b0;
     end
     repeat ($urandom_range(50, 400)) @(negedge clk);
-    slot_held = S'($urandom());
+    slot_held = S'($urandom()) & S'($urandom());
+    if (cfg[HC_TRACK_EN] && !last_gap) model_track(cfg, hop % 2, slot_held);
     decisions_done = 1'b1;
     @(negedge clk);
     decisions_done = 1'b0;
   endtask
+
+
+  // Targets of the tracker scenario: a power peak with two shoulders and a
+  // channel vector steered to the target's angle
+  typedef struct {
+    int bin;
+    int angle;
+    int shift;
+  } target_t;
+
+  target_t targets[$];
+
+  function automatic void fill_hop(input int hop);
+    int bank;
+    bank = hop % 2;
+    // Move, drop and add targets
+    foreach (targets[t]) begin
+      targets[t].bin += $urandom_range(0, 2) - 1;
+      if (targets[t].bin < 0) targets[t].bin = 0;
+      if (targets[t].bin > B - 1) targets[t].bin = B - 1;
+    end
+    if (targets.size() > 0 && $urandom_range(0, 5) == 0)
+      targets.delete($urandom_range(0, targets.size() - 1));
+    if (targets.size() < 6 && $urandom_range(0, 2) == 0) begin
+      target_t target;
+      target.bin = $urandom_range(0, 3) == 0 ? ($urandom_range(0, 1) ? 0 : B - 1) :
+          $urandom_range(0, B - 1);
+      target.angle = $urandom_range(0, C - 1) - C / 2;
+      target.shift = $urandom_range(30, 54);
+      targets.push_back(target);
+      // A close companion gives slots that compete for one detection
+      if ($urandom_range(0, 2) == 0 && target.bin < B - 4) begin
+        target.bin += $urandom_range(2, 4);
+        targets.push_back(target);
+      end
+    end
+    for (int r = 0; r < B; r++) power_mem[bank][r] = 56'($urandom_range(0, 65535));
+    foreach (targets[t]) begin
+      logic [55:0] peak;
+      peak = 56'(1) << targets[t].shift;
+      power_mem[bank][targets[t].bin] += peak;
+      if (targets[t].bin > 0) power_mem[bank][targets[t].bin-1] += peak >> 2;
+      if (targets[t].bin < B - 1) power_mem[bank][targets[t].bin+1] += peak >> 2;
+    end
+    // Two peaks of exactly equal power now and then
+    if (targets.size() >= 2 && $urandom_range(
+            0, 2
+        ) == 0 && targets[0].bin > 0 && targets[0].bin < B - 1 && targets[1].bin > 0 &&
+            targets[1].bin < B - 1 &&
+            (targets[0].bin > targets[1].bin + 2 || targets[1].bin > targets[0].bin + 2)) begin
+      for (int k = -1; k <= 1; k++)
+      power_mem[bank][targets[1].bin+k] = power_mem[bank][targets[0].bin+k];
+    end
+    for (int a = 0; a < C * B; a++)
+    vector_mem[a] = {24'($signed(10'($urandom()))), 24'($signed(10'($urandom())))};
+    foreach (targets[t]) begin
+      int scale;
+      scale = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(16, 511);
+      for (int n = 0; n < C; n++) begin
+        int re, im;
+        re = steer_re[targets[t].angle][n] * scale;
+        im = -steer_im[targets[t].angle][n] * scale;
+        vector_mem[n*B+targets[t].bin] = {24'(im), 24'(re)};
+      end
+    end
+  endfunction
 
   // Scenario
   initial begin
@@ -384,6 +689,7 @@ module tb_track #(
     for (int i = 0; i < S; i++) table_model[i] = '{0, 0, 0, 0, 0, 0};
     foreach (power_mem[bank, bin]) power_mem[bank][bin] = '0;
     foreach (vector_mem[a]) vector_mem[a] = '0;
+    build_steering();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -420,6 +726,35 @@ module tb_track #(
       repeat (50) @(negedge clk);
       if (busy) fail("busy after the last swap");
     end
+
+    // Tracker: targets that appear, move, share detections and vanish
+    for (int run = 2; run < 4; run++) begin
+      cfg = random_cfg(1'b1, 20);
+      $display("run %0d starts with the tracker", run);
+      pulse_run_start(cfg);
+      targets.delete();
+      foreach (power_mem[bank, bin]) power_mem[bank][bin] = '0;
+      hops = 40;
+      for (int hop = 0; hop < hops; hop++) begin
+        logic [CFG_W-1:0] hop_cfg;
+        bit last_gap;
+        swap_for_hop(hop, hop > 0, cfg);
+        hop_cfg  = $urandom_range(0, 3) == 0 ? random_cfg(1'b1, 20) : cfg;
+        last_gap = $urandom_range(0, 7) == 0;
+        fill_hop(hop);
+        run_hop(hop, hop_cfg, last_gap);
+        cfg = hop_cfg;
+      end
+      swap_for_hop(hops, 1'b1, cfg);
+      repeat (50) @(negedge clk);
+      if (busy) fail("busy after the last swap");
+    end
+    $display("%0d detections, %0d births, %0d deaths, %0d shared detections, %0d held slots",
+             det_count_seen, births_seen, deaths_seen, shared_seen, held_moves);
+    $display("%0d equal beam powers, %0d peaks of equal power", tie_angles, equal_peaks);
+    if (det_count_seen == 0 || births_seen == 0 || deaths_seen == 0 || held_moves == 0 ||
+        equal_peaks == 0 || tie_angles == 0 || (S > 2 && shared_seen == 0))
+      fail("the tracker scenario missed one of its cases");
 
     if (releases != samples_sent)
       fail($sformatf("%0d channel-vector releases for %0d samples", releases, samples_sent));

@@ -1,0 +1,381 @@
+// Bracken-RSP tracker angle step
+
+module brk_track_angle #(
+    parameter NUM_CH = 8,
+    parameter BIN_W  = 8
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            start,
+    input  wire [                     7:0] det_valid,
+    input  wire [                 8*8-1:0] det_bin,
+    output wire                            cv_rd_en,
+    output wire [$clog2(NUM_CH)+BIN_W-1:0] cv_rd_addr,
+    input  wire [                    47:0] cv_rd_data,
+    output wire                            vectors_read,
+    output wire                            done,
+    output wire [                 8*4-1:0] det_angle,
+    output wire                            busy
+);
+
+  localparam CH_W = $clog2(NUM_CH);
+  localparam DET_W = 3;
+  localparam INDEX_W = DET_W + CH_W;
+  localparam PART_W = 24;
+  localparam COEF_W = 16;
+  localparam PROD_W = PART_W + COEF_W;
+  localparam ACC_W = 48;
+  localparam HALF_W = ACC_W / 2;
+  localparam POWER_W = 96;
+  localparam FIELD_ANGLE_W = 4;
+  localparam SQUARE_LAT = 11;
+  localparam SUM_LAT = 2;
+  localparam POWER_LAT = 4;
+  localparam [CH_W-1:0] LAST_CH = {CH_W{1'b1}};
+  localparam [CH_W-1:0] ANGLE_FLIP = {1'b1, {(CH_W - 1) {1'b0}}};
+
+  // Channel-vector reads, C per detection
+  reg                    reading_reg;
+  reg  [      DET_W-1:0] read_det_reg;
+  reg  [       CH_W-1:0] read_ch_reg;
+  reg  [            1:0] return_valid_reg;
+  reg  [    INDEX_W-1:0] return_index0_reg;
+  reg  [    INDEX_W-1:0] return_index1_reg;
+  reg  [            1:0] return_last_reg;
+  reg  [8*NUM_CH*48-1:0] vectors_reg;
+  reg  [      DET_W-1:0] det_count_reg;
+  wire                   read_last_ch = read_ch_reg == LAST_CH;
+  wire [      DET_W-1:0] next_det = read_det_reg + 1'b1;
+  wire                   read_last = read_last_ch & ((&read_det_reg) | ~det_valid[next_det]);
+  wire                   none = start & ~det_valid[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reading_reg      <= 1'b0;
+      return_valid_reg <= 2'b00;
+      return_last_reg  <= 2'b00;
+    end else begin
+      if (start & det_valid[0]) reading_reg <= 1'b1;
+      else if (reading_reg & read_last) reading_reg <= 1'b0;
+      return_valid_reg <= {return_valid_reg[0], reading_reg};
+      return_last_reg  <= {return_last_reg[0], reading_reg & read_last};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      read_det_reg <= {DET_W{1'b0}};
+      read_ch_reg  <= {CH_W{1'b0}};
+    end else if (reading_reg) begin
+      read_ch_reg <= read_ch_reg + 1'b1;
+      if (read_last_ch) read_det_reg <= next_det;
+    end
+    if (reading_reg & read_last) det_count_reg <= read_det_reg;
+    return_index0_reg <= {read_det_reg, read_ch_reg};
+    return_index1_reg <= return_index0_reg;
+    if (return_valid_reg[1]) vectors_reg[return_index1_reg*48+:48] <= cv_rd_data;
+  end
+
+  assign cv_rd_en   = reading_reg;
+  assign cv_rd_addr = {read_ch_reg, det_bin[read_det_reg*8+:BIN_W]};
+
+  reg vectors_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) vectors_read_reg <= 1'b0;
+    else vectors_read_reg <= return_last_reg[1] | none;
+  end
+
+  assign vectors_read = vectors_read_reg;
+
+  // Beam sums, one channel a cycle: detection, then angle, then channel
+  reg              computing_reg;
+  reg  [DET_W-1:0] step_det_reg;
+  reg  [ CH_W-1:0] step_angle_reg;
+  reg  [ CH_W-1:0] step_ch_reg;
+  wire             step_last_ch = step_ch_reg == LAST_CH;
+  wire             step_last_angle = step_angle_reg == LAST_CH;
+  wire             step_last = step_last_ch & step_last_angle & (step_det_reg == det_count_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      computing_reg <= 1'b0;
+    end else begin
+      if (return_last_reg[1]) computing_reg <= 1'b1;
+      else if (computing_reg & step_last) computing_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (return_last_reg[1]) begin
+      step_det_reg   <= {DET_W{1'b0}};
+      step_angle_reg <= {CH_W{1'b0}};
+      step_ch_reg    <= {CH_W{1'b0}};
+    end else if (computing_reg) begin
+      step_ch_reg <= step_ch_reg + 1'b1;
+      if (step_last_ch) begin
+        step_angle_reg <= step_angle_reg + 1'b1;
+        if (step_last_angle) step_det_reg <= step_det_reg + 1'b1;
+      end
+    end
+  end
+
+  // Steering weight and channel vector
+  wire [2*COEF_W-1:0] weight;
+
+  brk_rom_steer #(
+      .CHANNELS(NUM_CH)
+  ) u_steer (
+      .clk    (clk),
+      .angle  (step_angle_reg ^ ANGLE_FLIP),
+      .channel(step_ch_reg),
+      .data   (weight)
+  );
+
+  localparam TAG_W = DET_W + CH_W + 3;
+
+  reg                mul_valid_reg;
+  reg [   TAG_W-1:0] mul_tag_reg;
+  reg [2*PART_W-1:0] mul_y_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) mul_valid_reg <= 1'b0;
+    else mul_valid_reg <= computing_reg;
+  end
+
+  always @(posedge clk) begin
+    mul_tag_reg <= {
+      step_ch_reg == {CH_W{1'b0}}, step_last_ch, step_last, step_det_reg, step_angle_reg
+    };
+    mul_y_reg <= vectors_reg[{step_det_reg, step_ch_reg}*48+:48];
+  end
+
+  // Real products of the complex multiply
+  reg prod_valid_reg;
+  reg [TAG_W-1:0] prod_tag_reg;
+  reg [4*PROD_W-1:0] prod_reg;
+  wire signed [PROD_W-1:0] yr = $signed({{COEF_W{mul_y_reg[PART_W-1]}}, mul_y_reg[PART_W-1:0]});
+  wire signed [PROD_W-1:0] yi = $signed(
+      {{COEF_W{mul_y_reg[2*PART_W-1]}}, mul_y_reg[2*PART_W-1:PART_W]}
+  );
+  wire signed [PROD_W-1:0] ar = $signed({{PART_W{weight[COEF_W-1]}}, weight[COEF_W-1:0]});
+  wire signed [PROD_W-1:0] ai = $signed({{PART_W{weight[2*COEF_W-1]}}, weight[2*COEF_W-1:COEF_W]});
+
+  always @(posedge clk) begin
+    if (!rst_n) prod_valid_reg <= 1'b0;
+    else prod_valid_reg <= mul_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    prod_tag_reg <= mul_tag_reg;
+    prod_reg <= {$unsigned(yi * ar), $unsigned(yr * ai), $unsigned(yi * ai), $unsigned(yr * ar)};
+  end
+
+  // Four sums over the channels, 24 bits a cycle with the carry registered
+  localparam T_FIRST = TAG_W - 1;
+  localparam T_LASTCH = TAG_W - 2;
+
+  reg [4*HALF_W-1:0] acc_low_reg;
+  reg [       4-1:0] acc_carry_reg;
+  reg [4*HALF_W-1:0] acc_high_reg;
+  reg [4*HALF_W-1:0] term_high_reg;
+  reg                acc_first_reg;
+  reg [         1:0] acc_done_reg;
+  reg [   TAG_W-1:0] acc_tag_reg;
+  reg [   TAG_W-1:0] acc_tag_d_reg;
+  reg [4*HALF_W-1:0] acc_low_d_reg;
+
+  genvar product;
+  generate
+    for (product = 0; product < 4; product = product + 1) begin : g_acc
+      wire [PROD_W-1:0] term = prod_reg[product*PROD_W+:PROD_W];
+      wire [ACC_W-1:0] term_ext = {{(ACC_W - PROD_W) {term[PROD_W-1]}}, term};
+      wire [  HALF_W:0] low_sum = {1'b0, prod_tag_reg[T_FIRST] ? {HALF_W{1'b0}} :
+          acc_low_reg[product*HALF_W+:HALF_W]} + {1'b0, term_ext[HALF_W-1:0]};
+      wire [HALF_W-1:0] high_sum = (acc_first_reg ? {HALF_W{1'b0}} :
+          acc_high_reg[product*HALF_W+:HALF_W]) + term_high_reg[product*HALF_W+:HALF_W] +
+          {{(HALF_W - 1) {1'b0}}, acc_carry_reg[product]};
+
+      always @(posedge clk) begin
+        if (prod_valid_reg) begin
+          acc_low_reg[product*HALF_W+:HALF_W]   <= low_sum[HALF_W-1:0];
+          acc_carry_reg[product]                <= low_sum[HALF_W];
+          term_high_reg[product*HALF_W+:HALF_W] <= term_ext[ACC_W-1:HALF_W];
+        end
+        if (acc_done_reg[0]) acc_high_reg[product*HALF_W+:HALF_W] <= high_sum;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_done_reg <= 2'b00;
+    end else begin
+      acc_done_reg <= {acc_done_reg[0] & acc_tag_reg[T_LASTCH], prod_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prod_valid_reg) begin
+      acc_first_reg <= prod_tag_reg[T_FIRST];
+      acc_tag_reg   <= prod_tag_reg;
+    end
+    acc_tag_d_reg <= acc_tag_reg;
+    acc_low_d_reg <= acc_low_reg;
+  end
+
+  // Re = rr - ii and Im = ri + ir once an angle's last channel is in
+  wire [4*ACC_W-1:0] sums;
+
+  generate
+    for (product = 0; product < 4; product = product + 1) begin : g_sums
+      assign sums[product*ACC_W+:ACC_W] = {
+        acc_high_reg[product*HALF_W+:HALF_W], acc_low_d_reg[product*HALF_W+:HALF_W]
+      };
+    end
+  endgenerate
+
+  wire [ACC_W:0] beam_re;
+  wire [ACC_W:0] beam_im;
+
+  brk_track_add #(
+      .WIDTH(ACC_W)
+  ) u_beam_re (
+      .clk     (clk),
+      .a       (sums[0+:ACC_W]),
+      .b       (~sums[ACC_W+:ACC_W]),
+      .carry_in(1'b1),
+      .sum     (beam_re)
+  );
+
+  brk_track_add #(
+      .WIDTH(ACC_W)
+  ) u_beam_im (
+      .clk     (clk),
+      .a       (sums[2*ACC_W+:ACC_W]),
+      .b       (sums[3*ACC_W+:ACC_W]),
+      .carry_in(1'b0),
+      .sum     (beam_im)
+  );
+
+  // D(a) = Re^2 + Im^2, exact
+  wire [POWER_W-1:0] square_re;
+  wire [POWER_W-1:0] square_im;
+  wire [  POWER_W:0] beam_power;
+
+  brk_track_square u_square_re (
+      .clk   (clk),
+      .value (beam_re[ACC_W-1:0]),
+      .square(square_re)
+  );
+
+  brk_track_square u_square_im (
+      .clk   (clk),
+      .value (beam_im[ACC_W-1:0]),
+      .square(square_im)
+  );
+
+  brk_track_add #(
+      .WIDTH(POWER_W)
+  ) u_beam_power (
+      .clk     (clk),
+      .a       (square_re),
+      .b       (square_im),
+      .carry_in(1'b0),
+      .sum     (beam_power)
+  );
+
+  // Tag of the angle, delayed to its power
+  localparam POWER_DELAY = SUM_LAT + SQUARE_LAT + POWER_LAT;
+
+  reg [POWER_DELAY-1:0] power_valid_reg;
+  reg [TAG_W-1:0] power_tag_reg[0:POWER_DELAY-1];
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_valid_reg <= {POWER_DELAY{1'b0}};
+    end else begin
+      power_valid_reg <= {power_valid_reg[POWER_DELAY-2:0], acc_done_reg[1]};
+    end
+    power_tag_reg[0] <= acc_tag_d_reg;
+    for (index = 1; index < POWER_DELAY; index = index + 1)
+    power_tag_reg[index] <= power_tag_reg[index-1];
+  end
+
+  wire             power_valid = power_valid_reg[POWER_DELAY-1];
+  wire [TAG_W-1:0] power_tag = power_tag_reg[POWER_DELAY-1];
+
+  // Largest D(a), the lowest angle on equal values; chunks compared first
+  localparam CHUNKS = POWER_W / 24;
+
+  reg [POWER_W-1:0] best_power_reg;
+  reg [   CH_W-1:0] best_angle_reg;
+  reg               cmp_valid_reg;
+  reg [  TAG_W-1:0] cmp_tag_reg;
+  reg [POWER_W-1:0] cmp_power_reg;
+  reg [ CHUNKS-1:0] cmp_greater_reg;
+  reg [ CHUNKS-1:1] cmp_equal_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cmp_valid_reg <= 1'b0;
+    else cmp_valid_reg <= power_valid;
+  end
+
+  genvar chunk;
+  generate
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
+      always @(posedge clk) begin
+        cmp_greater_reg[chunk] <= beam_power[chunk*24+:24] > best_power_reg[chunk*24+:24];
+      end
+
+      if (chunk > 0) begin : g_equal
+        always @(posedge clk) begin
+          cmp_equal_reg[chunk] <= beam_power[chunk*24+:24] == best_power_reg[chunk*24+:24];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    cmp_tag_reg   <= power_tag;
+    cmp_power_reg <= beam_power[POWER_W-1:0];
+  end
+
+  wire greater = cmp_greater_reg[3] | (cmp_equal_reg[3] & cmp_greater_reg[2]) |
+      (cmp_equal_reg[3] & cmp_equal_reg[2] & cmp_greater_reg[1]) |
+      (cmp_equal_reg[3] & cmp_equal_reg[2] & cmp_equal_reg[1] & cmp_greater_reg[0]);
+  wire first_angle = cmp_tag_reg[CH_W-1:0] == {CH_W{1'b0}};
+  wire take = first_angle | greater;
+  wire [CH_W-1:0] chosen = take ? cmp_tag_reg[CH_W-1:0] : best_angle_reg;
+
+  always @(posedge clk) begin
+    if (cmp_valid_reg & take) begin
+      best_power_reg <= cmp_power_reg;
+      best_angle_reg <= cmp_tag_reg[CH_W-1:0];
+    end
+  end
+
+  // Angle code a = index - C/2, as a signed field
+  reg  [8*FIELD_ANGLE_W-1:0] angle_reg;
+  reg                        done_reg;
+  wire [           CH_W-1:0] code = chosen ^ ANGLE_FLIP;
+
+  always @(posedge clk) begin
+    if (cmp_valid_reg & (cmp_tag_reg[CH_W-1:0] == LAST_CH))
+      angle_reg[cmp_tag_reg[CH_W+:DET_W]*FIELD_ANGLE_W+:FIELD_ANGLE_W] <= {
+        {(FIELD_ANGLE_W - CH_W) {code[CH_W-1]}}, code
+      };
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) done_reg <= 1'b0;
+    else done_reg <= (cmp_valid_reg & cmp_tag_reg[TAG_W-3]) | none;
+  end
+
+  assign done = done_reg;
+  assign det_angle = angle_reg;
+  assign busy      = reading_reg | (|return_valid_reg) | computing_reg | mul_valid_reg |
+      prod_valid_reg | (|acc_done_reg) | (|power_valid_reg) | cmp_valid_reg | done_reg;
+
+endmodule

@@ -1,0 +1,213 @@
+// Bracken-RSP tracker association and births
+
+module brk_track_assoc #(
+    parameter NUM_SLOTS = 8
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   start,
+    input  wire [            7:0] det_valid,
+    input  wire [        8*8-1:0] det_bin,
+    input  wire [        8*4-1:0] det_angle,
+    input  wire [  NUM_SLOTS-1:0] slot_active,
+    input  wire [  NUM_SLOTS-1:0] slot_free,
+    input  wire [  NUM_SLOTS-1:0] slot_expiring,
+    input  wire [NUM_SLOTS*9-1:0] slot_centre,
+    input  wire [NUM_SLOTS*4-1:0] slot_angle,
+    input  wire [            7:0] gate_range,
+    input  wire [            3:0] gate_angle,
+    output wire                   done,
+    output wire [  NUM_SLOTS-1:0] assigned,
+    output wire [  NUM_SLOTS-1:0] claimed,
+    output wire [NUM_SLOTS*8-1:0] slot_det_bin,
+    output wire [NUM_SLOTS*4-1:0] slot_det_angle,
+    output wire                   busy
+);
+
+  localparam MAX_DET = 8;
+  localparam DET_W = 3;
+  localparam SLOT_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam DIST_W = 10;
+  localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
+
+  // Phases
+  localparam [2:0] AS_IDLE = 3'd0;
+  localparam [2:0] AS_PICK = 3'd1;
+  localparam [2:0] AS_RESOLVE = 3'd2;
+  localparam [2:0] AS_FREE = 3'd3;
+  localparam [2:0] AS_BIRTH = 3'd4;
+
+  reg [2:0] phase_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [DET_W-1:0] det_reg;
+  reg done_reg;
+
+  // Pair under test: gate and distance
+  wire [7:0] pair_bin = det_bin[det_reg*8+:8];
+  wire [3:0] pair_det_angle = det_angle[det_reg*4+:4];
+  wire [8:0] pair_centre = slot_centre[slot_reg*9+:9];
+  wire [3:0] pair_slot_angle = slot_angle[slot_reg*4+:4];
+  wire [9:0] range_diff = {2'b00, pair_bin} - {1'b0, pair_centre};
+  wire [9:0] range_dist = range_diff[9] ? ~range_diff + 1'b1 : range_diff;
+  wire [           4:0] angle_diff = {pair_det_angle[3], pair_det_angle} -
+      {pair_slot_angle[3], pair_slot_angle};
+  wire [4:0] angle_dist = angle_diff[4] ? ~angle_diff + 1'b1 : angle_diff;
+  wire                  in_gate = slot_active[slot_reg] & det_valid[det_reg] &
+      (range_dist <= {2'b00, gate_range}) & (angle_dist <= {1'b0, gate_angle});
+  wire [DIST_W-1:0] distance = range_dist + {5'd0, angle_dist};
+
+  reg pair_valid_reg;
+  reg pair_gate_reg;
+  reg [DIST_W-1:0] pair_dist_reg;
+  reg [SLOT_W-1:0] pair_slot_reg;
+  reg [DET_W-1:0] pair_det_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) pair_valid_reg <= 1'b0;
+    else pair_valid_reg <= phase_reg == AS_PICK;
+  end
+
+  always @(posedge clk) begin
+    pair_gate_reg <= in_gate;
+    pair_dist_reg <= distance;
+    pair_slot_reg <= slot_reg;
+    pair_det_reg  <= det_reg;
+  end
+
+  // Each slot's pick: the nearest gated detection, the lower index on ties
+  reg [NUM_SLOTS-1:0] pick_valid_reg;
+  reg [NUM_SLOTS*DET_W-1:0] pick_det_reg;
+  reg [NUM_SLOTS*DIST_W-1:0] pick_dist_reg;
+  wire [DIST_W-1:0] held_dist = pick_dist_reg[pair_slot_reg*DIST_W+:DIST_W];
+  wire better = pair_gate_reg & (~pick_valid_reg[pair_slot_reg] | (pair_dist_reg < held_dist));
+
+  always @(posedge clk) begin
+    if (start) begin
+      pick_valid_reg <= {NUM_SLOTS{1'b0}};
+    end else if (pair_valid_reg & better) begin
+      pick_valid_reg[pair_slot_reg] <= 1'b1;
+    end
+    if (pair_valid_reg & better) begin
+      pick_det_reg[pair_slot_reg*DET_W+:DET_W]    <= pair_det_reg;
+      pick_dist_reg[pair_slot_reg*DIST_W+:DIST_W] <= pair_dist_reg;
+    end
+  end
+
+  // Shared detections go to the nearest slot, the lower slot on ties
+  reg [MAX_DET-1:0] owner_valid_reg;
+  reg [MAX_DET*SLOT_W-1:0] owner_slot_reg;
+  reg [MAX_DET*DIST_W-1:0] owner_dist_reg;
+  wire [DET_W-1:0] slot_pick = pick_det_reg[slot_reg*DET_W+:DET_W];
+  wire [DIST_W-1:0] slot_dist = pick_dist_reg[slot_reg*DIST_W+:DIST_W];
+  wire                       owns = pick_valid_reg[slot_reg] &
+      (~owner_valid_reg[slot_pick] | (slot_dist < owner_dist_reg[slot_pick*DIST_W+:DIST_W]));
+
+  always @(posedge clk) begin
+    if (start) begin
+      owner_valid_reg <= {MAX_DET{1'b0}};
+    end else if ((phase_reg == AS_RESOLVE) & owns) begin
+      owner_valid_reg[slot_pick] <= 1'b1;
+    end
+    if ((phase_reg == AS_RESOLVE) & owns) begin
+      owner_slot_reg[slot_pick*SLOT_W+:SLOT_W] <= slot_reg;
+      owner_dist_reg[slot_pick*DIST_W+:DIST_W] <= slot_dist;
+    end
+  end
+
+  // Unowned detections claim the lowest free slot, in detection order; slots
+  // freed by this hop's update count as free
+  wire [NUM_SLOTS-1:0] won;
+  reg [NUM_SLOTS-1:0] free_reg;
+  reg [NUM_SLOTS-1:0] claimed_reg;
+  reg [NUM_SLOTS*DET_W-1:0] claim_det_reg;
+  wire [NUM_SLOTS-1:0] lowest_free = free_reg & ~(free_reg - 1'b1);
+  wire                 claiming = (phase_reg == AS_BIRTH) & det_valid[det_reg] &
+      ~owner_valid_reg[det_reg] & (free_reg != {NUM_SLOTS{1'b0}});
+
+  always @(posedge clk) begin
+    if (start) begin
+      free_reg    <= {NUM_SLOTS{1'b0}};
+      claimed_reg <= {NUM_SLOTS{1'b0}};
+    end else if (phase_reg == AS_FREE) begin
+      free_reg <= slot_free | (slot_expiring & ~won);
+    end else if (claiming) begin
+      free_reg    <= free_reg & ~lowest_free;
+      claimed_reg <= claimed_reg | lowest_free;
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_claim
+      always @(posedge clk) begin
+        if (claiming & lowest_free[slot]) claim_det_reg[slot*DET_W+:DET_W] <= det_reg;
+      end
+    end
+  endgenerate
+
+  // Sequencing: slots by detections, then slots, then detections
+  wire slot_end = slot_reg == LAST_SLOT;
+  wire det_end = &det_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= AS_IDLE;
+      done_reg  <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      case (phase_reg)
+        AS_IDLE: if (start) phase_reg <= AS_PICK;
+        AS_PICK: if (slot_end & det_end) phase_reg <= AS_RESOLVE;
+        AS_RESOLVE: if (slot_end & ~pair_valid_reg) phase_reg <= AS_FREE;
+        AS_FREE: phase_reg <= AS_BIRTH;
+        default: begin
+          if (det_end) begin
+            phase_reg <= AS_IDLE;
+            done_reg  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      slot_reg <= {SLOT_W{1'b0}};
+      det_reg  <= {DET_W{1'b0}};
+    end else begin
+      case (phase_reg)
+        AS_PICK: begin
+          det_reg <= det_reg + 1'b1;
+          if (det_end) slot_reg <= slot_end ? {SLOT_W{1'b0}} : slot_reg + 1'b1;
+        end
+        AS_RESOLVE: begin
+          if (~pair_valid_reg) slot_reg <= slot_end ? {SLOT_W{1'b0}} : slot_reg + 1'b1;
+          det_reg <= {DET_W{1'b0}};
+        end
+        AS_BIRTH: det_reg <= det_reg + 1'b1;
+        default:  ;
+      endcase
+    end
+  end
+
+  // Results per slot
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_result
+      wire [DET_W-1:0] pick = pick_det_reg[slot*DET_W+:DET_W];
+      localparam [SLOT_W-1:0] SLOT_ID = slot;
+
+      assign won[slot] = pick_valid_reg[slot] & owner_valid_reg[pick] &
+          (owner_slot_reg[pick*SLOT_W+:SLOT_W] == SLOT_ID);
+      wire [DET_W-1:0] det = claimed_reg[slot] ? claim_det_reg[slot*DET_W+:DET_W] : pick;
+
+      assign assigned[slot] = won[slot];
+      assign claimed[slot] = claimed_reg[slot];
+      assign slot_det_bin[slot*8+:8] = det_bin[det*8+:8];
+      assign slot_det_angle[slot*4+:4] = det_angle[det*4+:4];
+    end
+  endgenerate
+
+  assign done = done_reg;
+  assign busy = (phase_reg != AS_IDLE) | pair_valid_reg | done_reg;
+
+endmodule
