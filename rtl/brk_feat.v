@@ -229,12 +229,12 @@ module brk_feat #(
   reg  [TOTAL_W-1:0] total_reg;
   reg                below_reg;
   wire [        6:0] total_lead;
-  wire [TOTAL_W-1:0] total_shifted;
+  wire [  SUM_W-1:0] total_shifted;
 
   // Recover the leading-one position from the code
   assign total_lead = total_code[ENERGY_W-1:MANT_W] - CODE_BIAS -
       {info_reg[CI_EXP_LSB+EXP_W-1], info_reg[CI_EXP_LSB+:EXP_W], 1'b0};
-  assign total_shifted = total_sum_reg[{1'b0, shift_reg}+:TOTAL_W];
+  assign total_shifted = total_sum_reg >> shift_reg;
 
   always @(posedge clk) begin
     if (!rst_n) prep_valid_reg <= 4'd0;
@@ -251,7 +251,7 @@ module brk_feat #(
         shift_reg <= {SHIFT_W{1'b0}};
       end
     end
-    if (prep_valid_reg[2]) total_reg <= total_shifted;
+    if (prep_valid_reg[2]) total_reg <= total_shifted[TOTAL_W-1:0];
   end
 
   // Column contexts, from the sums to the feature output

@@ -35,16 +35,17 @@ module brk_feat_code (
 
   // Stage 2: normalize and form the code
   wire [VALUE_W+MANT_W-2:0] extended;
+  wire [VALUE_W+MANT_W-2:0] normal;
   reg  [              15:0] code_reg;
 
   assign extended = {value_reg, {MANT_W{1'b0}}};
+  assign normal   = extended >> lead_reg;
 
   always @(posedge clk) begin
     if (lead_zero_reg) code_reg <= 16'd0;
     else begin
       code_reg <= {
-        {1'b0, lead_reg} + CODE_BIAS + {exponent_reg[4], exponent_reg, 1'b0},
-        extended[lead_reg+:MANT_W]
+        {1'b0, lead_reg} + CODE_BIAS + {exponent_reg[4], exponent_reg, 1'b0}, normal[MANT_W-1:0]
       };
     end
   end

@@ -36,12 +36,10 @@ module brk_feat_moments (
   reg  [   12:0] velocity_sq_1_reg;
   reg  [   16:0] total_1_reg;
   reg  [   20:0] total9_1_reg;
-  wire [   38:0] power_wide;
-  wire [Q_W-1:0] shifted;
+  wire [   31:0] shifted;
   wire [   12:0] velocity_wide;
 
-  assign power_wide    = {7'd0, in_power};
-  assign shifted       = power_wide[{1'b0, in_shift}+:Q_W];
+  assign shifted       = in_power >> in_shift;
   assign velocity_wide = {{6{in_velocity[6]}}, in_velocity};
 
   always @(posedge clk) begin
@@ -52,7 +50,7 @@ module brk_feat_moments (
   always @(posedge clk) begin
     first_1_reg       <= in_first;
     last_1_reg        <= in_last;
-    q_1_reg           <= shifted;
+    q_1_reg           <= shifted[Q_W-1:0];
     velocity_1_reg    <= in_velocity;
     velocity_sq_1_reg <= velocity_wide * velocity_wide;
     total_1_reg       <= in_total;

@@ -32,3 +32,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_add.v" -match "*'b_*'*"
 // Carry-outs that the value ranges keep at zero: |Re|, |Im| < 2^44 and D < 2^89
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_square.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_angle.v" -match "*'beam_*'*"
+// After the shift by sh the total and every bin lie in 17 bits, so the upper
+// bits of the shifter are zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'total_shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_moments.v" -match "*'shifted'*"
+// The mantissa is the nine bits below the leading one, the low bits of the shift
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_code.v" -match "*'normal'*"
