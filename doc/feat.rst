@@ -105,7 +105,9 @@ written with the first bin, then one word for each pair of bins. Writing two
 beats a word keeps the FIFO ahead of back-to-back columns, which bring 130
 beats every 128 cycles.
 
-When the header word is due, the free space is compared with 65 words. With
+When the header word is due, the free space is compared with 65 words. A word
+counts as held from its write until the sink has taken both of its beats, so
+the words in the output queue are part of the 2,048 or 512 beats. With
 less free space the whole column is dropped, ``spec_drop`` pulses once in the
 next cycle and no word of the column is written. A four-word queue of flops
 holds the words read ahead of the sink, and ``tlast`` comes from a beat count

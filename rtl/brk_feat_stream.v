@@ -76,12 +76,6 @@ module brk_feat_stream #(
     if (open_valid || (bin_valid && !half_reg)) even_reg <= bin_data;
   end
 
-  // Occupancy in words, freed as words move to the output queue
-  always @(posedge clk) begin
-    if (!rst_n) used_reg <= {(AW + 1) {1'b0}};
-    else used_reg <= used_reg + {{AW{1'b0}}, wr_en} - {{AW{1'b0}}, rd_issue};
-  end
-
   // Read side
   reg  [      AW-1:0] rd_ptr_reg;
   reg  [         1:0] inflight_reg;
@@ -99,7 +93,7 @@ module brk_feat_stream #(
   wire [  QUEUE_AW:0] committed;
 
   assign committed   = queue_count_reg + {{(QUEUE_AW - 1) {1'b0}}, inflight_reg};
-  assign rd_issue    = (used_reg != {(AW + 1) {1'b0}}) && (committed < QUEUE_DEPTH[QUEUE_AW:0]);
+  assign rd_issue    = (stored_reg != {(AW + 1) {1'b0}}) && (committed < QUEUE_DEPTH[QUEUE_AW:0]);
   assign word_arrive = rd_pipe_reg[1];
   assign beat_take   = m_axis_tvalid & m_axis_tready;
   assign word_take   = beat_take & out_half_reg;
@@ -131,6 +125,20 @@ module brk_feat_stream #(
 
   always @(posedge clk) begin
     if (word_arrive) queue_reg[queue_wr_reg] <= rd_data;
+  end
+
+  // Occupancy in words until the sink takes them, so the FIFO holds exactly
+  // DEPTH_BEATS beats with the output queue counted
+  reg [AW:0] stored_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg   <= {(AW + 1) {1'b0}};
+      stored_reg <= {(AW + 1) {1'b0}};
+    end else begin
+      used_reg   <= used_reg + {{AW{1'b0}}, wr_en} - {{AW{1'b0}}, word_take};
+      stored_reg <= stored_reg + {{AW{1'b0}}, wr_en} - {{AW{1'b0}}, rd_issue};
+    end
   end
 
   brk_ram_1r1w #(
