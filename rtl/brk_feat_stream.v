@@ -30,6 +30,7 @@ module brk_feat_stream #(
   // Write side: whole columns or nothing
   reg  [    AW-1:0] wr_ptr_reg;
   reg  [      AW:0] used_reg;
+  reg  [      AW:0] stored_reg;
   reg               keep_reg;
   reg               half_reg;
   reg  [BEAT_W-1:0] even_reg;
@@ -129,8 +130,6 @@ module brk_feat_stream #(
 
   // Occupancy in words until the sink takes them, so the FIFO holds exactly
   // DEPTH_BEATS beats with the output queue counted
-  reg [AW:0] stored_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       used_reg   <= {(AW + 1) {1'b0}};
