@@ -31,6 +31,7 @@ module brk_track_cfar #(
   localparam TRAIN_MAX = 15;
   localparam EXT_N = 2 * (GUARD_MAX + TRAIN_MAX) + 2;
   localparam TAP_W = 6;
+  localparam TAP_N = 1 << TAP_W;
   localparam POS_W = BIN_W + 2;
   localparam COUNT_W = 5;
   localparam MAX_DET = 8;
@@ -119,7 +120,7 @@ module brk_track_cfar #(
 
   // Window of the last EXT_N - 1 steps; tap k is the value of step h - k
   reg  [(EXT_N-1)*POWER_W-1:0] window_reg;
-  wire [    EXT_N*POWER_W-1:0] ext = {window_reg, stream_in};
+  wire [    TAP_N*POWER_W-1:0] ext = {{((TAP_N - EXT_N) * POWER_W) {1'b0}}, window_reg, stream_in};
 
   always @(posedge clk) begin
     if (start) window_reg <= {((EXT_N - 1) * POWER_W) {1'b0}};
@@ -127,6 +128,8 @@ module brk_track_cfar #(
   end
 
   // Evaluation stage: taps, bin position and cell count
+  wire [TAP_W-1:0] tap_below = tap_centre_reg + 1'b1;
+  wire [TAP_W-1:0] tap_above = tap_centre_reg - 1'b1;
   wire [POS_W-1:0] centre_pos = step_reg - {{(POS_W - TAP_W) {1'b0}}, tap_centre_reg};
   wire centre_exists = ~centre_pos[POS_W-1];
   wire [POS_W:0] left_span = {1'b0, centre_pos} - {{(POS_W - 3) {1'b0}}, guard_reg};
@@ -169,8 +172,8 @@ module brk_track_cfar #(
     leave_right_reg <= ext[tap_right_reg*POWER_W+:POWER_W];
     leave_left_reg  <= ext[tap_left_out_reg*POWER_W+:POWER_W];
     centre_reg      <= ext[tap_centre_reg*POWER_W+:POWER_W];
-    below_reg       <= ext[(tap_centre_reg+1'b1)*POWER_W+:POWER_W];
-    above_reg       <= ext[(tap_centre_reg-1'b1)*POWER_W+:POWER_W];
+    below_reg       <= ext[tap_below*POWER_W+:POWER_W];
+    above_reg       <= ext[tap_above*POWER_W+:POWER_W];
   end
 
   // Window sum change: cells entering minus cells leaving
@@ -382,9 +385,19 @@ module brk_track_cfar #(
     side_cmp_reg[index] <= side_cmp_reg[index-1];
   end
 
+  // Step valid, reset, along the whole side band
+  localparam STEP_LAT = SUM_LAT + 1 + CMP_LAT;
+
+  reg [STEP_LAT-1:0] step_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) step_valid_reg <= {STEP_LAT{1'b0}};
+    else step_valid_reg <= {step_valid_reg[STEP_LAT-2:0], eval_valid_reg};
+  end
+
   // Peak candidate after the compare
   wire [SIDE_W-1:0] side_peak = side_cmp_reg[CMP_LAT-1];
-  wire peak_step = side_peak[SIDE_W-1];
+  wire peak_step = step_valid_reg[STEP_LAT-1];
   wire peak_bin_exists = side_peak[SIDE_W-2];
   wire peak_last = side_peak[SIDE_W-3];
   wire [RANGE_W-1:0] peak_pos = side_peak[COUNT_W+POWER_W+:RANGE_W];
@@ -491,6 +504,6 @@ module brk_track_cfar #(
   assign det_valid = list_valid_reg;
   assign det_bin = list_bin_reg;
   assign busy      = reading_reg | (|data_valid_reg) | streaming_reg | eval_valid_reg |
-      (|peak_shape_reg) | cand_valid_reg | cand_last_reg | done_reg;
+      (|step_valid_reg) | cand_valid_reg | cand_last_reg | done_reg;
 
 endmodule

@@ -97,3 +97,39 @@ bind brk_track brk_track_checker #(
     .last_sample_reg  (last_sample_reg),
     .core_vectors_read(core_vectors_read)
 );
+
+module brk_track_cfar_checker (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         cand_valid_reg,
+    input wire [  7:0] list_valid_reg,
+    input wire [447:0] list_power_reg
+);
+
+  // The insertion takes two cycles, so peaks must be two bins apart
+  peaks_not_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid_reg |=> !cand_valid_reg);
+
+  generate
+    genvar entry;
+    for (entry = 0; entry < 7; entry = entry + 1) begin : g_entry
+      list_filled_from_top :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          list_valid_reg[entry+1] |-> list_valid_reg[entry]);
+
+      list_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          list_valid_reg[entry+1] |->
+          list_power_reg[entry*56+:56] >= list_power_reg[(entry+1)*56+:56]);
+    end
+  endgenerate
+
+endmodule
+
+bind brk_track_cfar brk_track_cfar_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cand_valid_reg(cand_valid_reg),
+    .list_valid_reg(list_valid_reg),
+    .list_power_reg(list_power_reg)
+);

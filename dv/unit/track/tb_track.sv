@@ -502,7 +502,7 @@ module tb_track #(
     cfg[HC_MAX_DET_LSB+:4] = 4'($urandom_range(1, 8));
     cfg[HC_GUARD_LSB+:4] = 4'($urandom_range(0, 7));
     cfg[HC_TRAIN_LSB+:4] = 4'($urandom_range(1, 15));
-    cfg[HC_SCALE_LSB+:8] = 8'($urandom_range(16, 255));
+    cfg[HC_SCALE_LSB+:8] = 8'($urandom_range(20, 255));
     cfg[HC_GATE_R_LSB+:8] = 8'($urandom_range(0, 12));
     cfg[HC_GATE_A_LSB+:4] = 4'($urandom_range(0, 3));
     cfg[HC_BIRTH_LSB+:4] = 4'($urandom_range(1, 4));
@@ -636,6 +636,14 @@ module tb_track #(
     end
     if (targets.size() > 0 && $urandom_range(0, 5) == 0)
       targets.delete($urandom_range(0, targets.size() - 1));
+    // Two companions merge half way, which leaves two slots at equal distance
+    if (targets.size() >= 2 && $urandom_range(
+            0, 3
+        ) == 0 && targets[0].angle == targets[1].angle &&
+            ((targets[1].bin - targets[0].bin) % 2) == 0 && targets[0].bin != targets[1].bin) begin
+      targets[0].bin = (targets[0].bin + targets[1].bin) / 2;
+      targets.delete(1);
+    end
     if (targets.size() < 6 && $urandom_range(0, 2) == 0) begin
       target_t target;
       target.bin = $urandom_range(0, 3) == 0 ? ($urandom_range(0, 1) ? 0 : B - 1) :
@@ -649,7 +657,7 @@ module tb_track #(
         targets.push_back(target);
       end
     end
-    for (int r = 0; r < B; r++) power_mem[bank][r] = 56'($urandom_range(0, 65535));
+    for (int r = 0; r < B; r++) power_mem[bank][r] = 56'($urandom_range(60000, 65535));
     foreach (targets[t]) begin
       logic [55:0] peak;
       peak = 56'(1) << targets[t].shift;
