@@ -904,7 +904,8 @@ fourth beat of every record.
      - Clip flags of the hop's chirps, ORed, lane i in bit 12 + i
 
 Unlisted bits are zero. Energies, envelopes, centroid, spread and swing are
-those of the hop's column (zero where the features are neutral).
+those of the hop's column. For an invalid column every one of these fields
+and the below-floor flag are zero.
 
 Spectrogram columns
 ~~~~~~~~~~~~~~~~~~~
