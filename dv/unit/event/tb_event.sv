@@ -8,8 +8,8 @@ module tb_event #(
     parameter NUM_SLOTS        = 2
 );
 
-`include "brk_defs.vh"
-`include "brk_params.vh"
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
 
   localparam int CYCLE_BUDGET = 2_000_000;
   localparam int FIFO_BEATS = 64;
@@ -18,33 +18,42 @@ module tb_event #(
   // Energy codes and swings placed around the default thresholds
   localparam int NUM_LEVELS = 10;
   localparam logic [15:0] LEVELS[NUM_LEVELS] = '{
-      16'h4000, 16'h5BFF, 16'h5C00, 16'h5E00, 16'h5FFF, 16'h6000, 16'h6200, 16'h63FF, 16'h6400, 16'h7000
+      16'h4000,
+      16'h5BFF,
+      16'h5C00,
+      16'h5E00,
+      16'h5FFF,
+      16'h6000,
+      16'h6200,
+      16'h63FF,
+      16'h6400,
+      16'h7000
   };
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic                        run_start = 1'b0;
-  logic                        hop_evt_valid = 1'b0;
-  logic                        hop_evt_start = 1'b0;
-  logic [                31:0] hop_evt_hop = '0;
-  logic [       HOP_CFG_W-1:0] hop_evt_cfg = '0;
-  logic                        feat_valid = 1'b0;
-  logic [          FEAT_W-1:0] feat_data = '0;
-  logic                        tvalid;
-  logic                        tready = 1'b1;
-  logic [                63:0] tdata;
-  logic                        tlast;
-  logic [     3*NUM_SLOTS-1:0] slot_state;
-  logic [       NUM_SLOTS-1:0] slot_held;
-  logic [       NUM_SLOTS-1:0] alarm_slots;
-  logic                        decisions_done;
-  logic [                31:0] last_hop;
-  logic                        hop_done_event;
-  logic                        alarm_event;
-  logic                        candidate_event;
-  logic                        late_event;
-  logic                        evt_drop;
-  logic                        busy;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   run_start = 1'b0;
+  logic                   hop_evt_valid = 1'b0;
+  logic                   hop_evt_start = 1'b0;
+  logic [           31:0] hop_evt_hop = '0;
+  logic [  HOP_CFG_W-1:0] hop_evt_cfg = '0;
+  logic                   feat_valid = 1'b0;
+  logic [     FEAT_W-1:0] feat_data = '0;
+  logic                   tvalid;
+  logic                   tready = 1'b1;
+  logic [           63:0] tdata;
+  logic                   tlast;
+  logic [3*NUM_SLOTS-1:0] slot_state;
+  logic [  NUM_SLOTS-1:0] slot_held;
+  logic [  NUM_SLOTS-1:0] alarm_slots;
+  logic                   decisions_done;
+  logic [           31:0] last_hop;
+  logic                   hop_done_event;
+  logic                   alarm_event;
+  logic                   candidate_event;
+  logic                   late_event;
+  logic                   evt_drop;
+  logic                   busy;
 
   always #1 clk = ~clk;
 
@@ -80,41 +89,41 @@ module tb_event #(
   );
 
   // Reference state per slot
-  int          model_state    [NUM_SLOTS];
-  int          model_count    [NUM_SLOTS];
-  int          model_gen      [NUM_SLOTS];
-  bit          model_gen_known[NUM_SLOTS];
-  int          drive_gen      [NUM_SLOTS];
-  int          transitions    [string];
+  int            model_state              [NUM_SLOTS];
+  int            model_count              [NUM_SLOTS];
+  int            model_gen                [NUM_SLOTS];
+  bit            model_gen_known          [NUM_SLOTS];
+  int            drive_gen                [NUM_SLOTS];
+  int            transitions              [string];
 
   // Expected records per hop and the scoreboard
-  logic [63:0] hop_beats      [MAX_HOPS][$];
-  longint      hop_write      [MAX_HOPS];
-  bit          hop_late       [MAX_HOPS];
-  bit          hop_timed      [MAX_HOPS];
-  logic [63:0] expected       [$];
-  int          hop_count = 0;
-  longint      cycle = 0;
-  int          errors = 0;
-  int          written_beats = 0;
-  int          sent_beats = 0;
-  int          predicted_drops = 0;
-  int          seen_drops = 0;
-  int          predicted_alarms = 0;
-  int          predicted_candidates = 0;
-  int          seen_alarms = 0;
-  int          seen_candidates = 0;
-  int          seen_done = 0;
-  int          seen_hop_done = 0;
-  int          seen_late = 0;
-  int          timed_checks = 0;
-  int          next_write_hop = 0;
-  int          next_write_record = 0;
+  logic   [63:0] hop_beats                [ MAX_HOPS] [$];
+  longint        hop_write                [ MAX_HOPS];
+  bit            hop_late                 [ MAX_HOPS];
+  bit            hop_timed                [ MAX_HOPS];
+  logic   [63:0] expected                 [        $];
+  int            hop_count = 0;
+  longint        cycle = 0;
+  int            errors = 0;
+  int            written_beats = 0;
+  int            sent_beats = 0;
+  int            predicted_drops = 0;
+  int            seen_drops = 0;
+  int            predicted_alarms = 0;
+  int            predicted_candidates = 0;
+  int            seen_alarms = 0;
+  int            seen_candidates = 0;
+  int            seen_done = 0;
+  int            seen_hop_done = 0;
+  int            seen_late = 0;
+  int            timed_checks = 0;
+  int            next_write_hop = 0;
+  int            next_write_record = 0;
 
   // Per-hop thresholds
-  int          cand_timeout;
-  int          still_hops;
-  int          fall_swing;
+  int            cand_timeout;
+  int            still_hops;
+  int            fall_swing;
 
   task automatic fail(input string message);
     errors++;
@@ -125,7 +134,8 @@ module tb_event #(
     repeat (cycles) @(posedge clk);
   endtask
 
-  function automatic logic [HOP_CFG_W-1:0] make_cfg(input int swing, input int timeout, input int hops);
+  function automatic logic [HOP_CFG_W-1:0] make_cfg(input int swing, input int timeout,
+                                                    input int hops);
     logic [HOP_CFG_W-1:0] cfg;
     cfg = '0;
     cfg[HC_MOT_ON_LSB+:16] = 16'h6400;
@@ -139,9 +149,9 @@ module tb_event #(
   endfunction
 
   // Spec transition table for one hop
-  task automatic decide(input int slot, input bit live, input bit valid, input int gen, input int energy,
-                        input int swing, output int state, output int count, output bit alarm_in,
-                        output bit cand_in);
+  task automatic decide(input int slot, input bit live, input bit valid, input int gen,
+                        input int energy, input int swing, output int state, output int count,
+                        output bit alarm_in, output bit cand_in);
     int    base;
     int    base_count;
     string name;
@@ -158,7 +168,8 @@ module tb_event #(
     name  = "";
     if (live && valid) begin
       case (base)
-        EV_MONITOR: if (energy >= 'h6400) begin
+        EV_MONITOR:
+        if (energy >= 'h6400) begin
           state = EV_MOTION;
           name  = "MONITOR to MOTION";
         end
@@ -202,7 +213,8 @@ module tb_event #(
             name = "STILL_CHECK hold";
           end
         end
-        default: if (energy >= 'h6400) begin
+        default:
+        if (energy >= 'h6400) begin
           state = EV_MOTION;
           name  = "ALARM to MOTION";
         end
@@ -211,8 +223,8 @@ module tb_event #(
       name = "invalid column";
     end
     if (name != "") transitions[name]++;
-    alarm_in             = state == EV_ALARM && base != EV_ALARM;
-    cand_in              = state == EV_CANDIDATE && base != EV_CANDIDATE;
+    alarm_in              = state == EV_ALARM && base != EV_ALARM;
+    cand_in               = state == EV_CANDIDATE && base != EV_CANDIDATE;
     model_state[slot]     = state;
     model_count[slot]     = count;
     model_gen[slot]       = gen;
@@ -235,9 +247,11 @@ module tb_event #(
     valid  = $urandom_range(0, 99) >= 10;
     gen    = drive_gen[slot];
     energy = LEVELS[$urandom_range(0, NUM_LEVELS-1)];
-    if (model_state[slot] inside {EV_CANDIDATE, EV_STILL} && $urandom_range(0, 1)) energy = LEVELS[0];
-    swing  = $urandom_range(0, 3) == 0 ? $urandom_range(0, 64) : fall_swing - 1 + $urandom_range(0, 2);
-    floor  = $urandom_range(0, 1);
+    if (model_state[slot] inside {EV_CANDIDATE, EV_STILL} && $urandom_range(0, 1))
+      energy = LEVELS[0];
+    swing = $urandom_range(0, 3) == 0 ? $urandom_range(0, 64) :
+        fall_swing - 1 + $urandom_range(0, 2);
+    floor = $urandom_range(0, 1);
     manual = $urandom_range(0, 1);
 
     data = '0;
@@ -274,9 +288,9 @@ module tb_event #(
     beat1 = field(energy, 0, 16) | field(data[FT_EB0_LSB+:16], 16, 16) |
         field(data[FT_EB1_LSB+:16], 32, 16) | field(data[FT_EXP_LSB+:5], 48, 5) |
         field(data[FT_GAPS_LSB+:8], 56, 8);
-    beat2 = field(data[FT_CENT_LSB+:12], 0, 12) | field(data[FT_SPREAD_LSB+:16], 16, 16) |
-        field(data[FT_ENV10_LSB+:8], 32, 8) | field(data[FT_ENV90_LSB+:8], 40, 8) |
-        field(swing, 48, 7) | field(data[FT_ANGLE_LSB+:4], 56, 4) | field(data[FT_SPAN_LSB+:4], 60, 4);
+    beat2 = field(data[FT_CENT_LSB+:12], 0, 12) | field(data[FT_SPREAD_LSB+:16], 16, 16) | field(
+        data[FT_ENV10_LSB+:8], 32, 8) | field(data[FT_ENV90_LSB+:8], 40, 8) | field(swing, 48, 7) |
+        field(data[FT_ANGLE_LSB+:4], 56, 4) | field(data[FT_SPAN_LSB+:4], 60, 4);
     beat3 = field((state == EV_CANDIDATE || state == EV_STILL) ? count : 0, 0, 12) |
         field(data[FT_CLIP_LSB+:4], 12, 4);
     hop_beats[hop].push_back(beat0);
@@ -296,9 +310,9 @@ module tb_event #(
     hop = hop_count++;
     if (hop >= MAX_HOPS) $fatal(1, "hop table too small");
     cand_timeout = $urandom_range(0, 4);
-    still_hops   = $urandom_range(0, 5);
-    fall_swing   = $urandom_range(10, 40);
-    hop_late[hop]  = late;
+    still_hops = $urandom_range(0, 5);
+    fall_swing = $urandom_range(10, 40);
+    hop_late[hop] = late;
     hop_timed[hop] = !late;
 
     hop_evt_valid <= 1'b1;
@@ -347,7 +361,8 @@ module tb_event #(
             check_hop.push_back(next_write_hop);
           end
           if (written_beats - sent_beats <= FIFO_BEATS - 4) begin
-            for (int beat = 0; beat < 4; beat++) expected.push_back(hop_beats[next_write_hop][4*next_write_record+beat]);
+            for (int beat = 0; beat < 4; beat++)
+            expected.push_back(hop_beats[next_write_hop][4*next_write_record+beat]);
             written_beats += 4;
           end else begin
             predicted_drops++;
@@ -363,7 +378,8 @@ module tb_event #(
       if (tvalid && tready) begin
         if (expected.size() == 0) fail($sformatf("unexpected beat %h", tdata));
         else begin
-          if (tdata !== expected[0]) fail($sformatf("beat %0d is %h, expected %h", sent_beats, tdata, expected[0]));
+          if (tdata !== expected[0])
+            fail($sformatf("beat %0d is %h, expected %h", sent_beats, tdata, expected[0]));
           if (tlast !== (sent_beats % 4 == 3)) fail("tlast misplaced");
           void'(expected.pop_front());
         end
@@ -385,10 +401,12 @@ module tb_event #(
     if (rst_n && decisions_done) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (slot_state[3*slot+:3] !== model_state[slot][2:0])
-          fail($sformatf("slot %0d state %0d, expected %0d", slot, slot_state[3*slot+:3], model_state[slot]));
+          fail($sformatf(
+               "slot %0d state %0d, expected %0d", slot, slot_state[3*slot+:3], model_state[slot]));
         if (slot_held[slot] !== (model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}))
           fail($sformatf("slot %0d held flag wrong", slot));
-        if (alarm_slots[slot] !== (model_state[slot] == EV_ALARM)) fail($sformatf("slot %0d alarm flag wrong", slot));
+        if (alarm_slots[slot] !== (model_state[slot] == EV_ALARM))
+          fail($sformatf("slot %0d alarm flag wrong", slot));
       end
     end
   end
@@ -421,9 +439,19 @@ module tb_event #(
     int drop_hops;
     string required[$];
     required = '{
-        "MONITOR to MOTION", "MOTION to CANDIDATE", "MOTION to MONITOR", "CANDIDATE to STILL_CHECK",
-        "CANDIDATE timeout", "CANDIDATE timer", "STILL_CHECK to MOTION", "STILL_CHECK to ALARM",
-        "STILL_CHECK count", "STILL_CHECK hold", "ALARM to MOTION", "not live", "new generation",
+        "MONITOR to MOTION",
+        "MOTION to CANDIDATE",
+        "MOTION to MONITOR",
+        "CANDIDATE to STILL_CHECK",
+        "CANDIDATE timeout",
+        "CANDIDATE timer",
+        "STILL_CHECK to MOTION",
+        "STILL_CHECK to ALARM",
+        "STILL_CHECK count",
+        "STILL_CHECK hold",
+        "ALARM to MOTION",
+        "not live",
+        "new generation",
         "invalid column"
     };
     for (int slot = 0; slot < NUM_SLOTS; slot++) drive_gen[slot] = slot * 17;
@@ -440,7 +468,8 @@ module tb_event #(
     $display("phase 1: %0d hops on time", hops);
     fork
       begin
-        for (int hop = 0; hop < hops; hop++) run_hop($urandom_range(10, L_DEC - 40 * NUM_SLOTS), L_DEC + 60 + $urandom_range(0, 300), 0);
+        for (int hop = 0; hop < hops; hop++)
+        run_hop($urandom_range(10, L_DEC - 40 * NUM_SLOTS), L_DEC + 60 + $urandom_range(0, 300), 0);
       end
       begin
         while (hop_count < hops / 2) step();
@@ -456,7 +485,8 @@ module tb_event #(
     for (int hop = 0; hop < 3; hop++) run_hop(L_DEC + $urandom_range(0, 100), 2 * L_DEC + 200, 1);
 
     $display("phase 3: two hops pending");
-    for (int hop = 0; hop < 8; hop++) run_hop($urandom_range(10, L_DEC / 2 - 40 * NUM_SLOTS), L_DEC / 2 + 20, 0);
+    for (int hop = 0; hop < 8; hop++)
+    run_hop($urandom_range(10, L_DEC / 2 - 40 * NUM_SLOTS), L_DEC / 2 + 20, 0);
     step(2 * L_DEC);
 
     // Hold the sink so that the record FIFO fills and later records drop,
@@ -475,7 +505,8 @@ module tb_event #(
           end
         join_none
       end
-      for (int hop = 0; hop < drop_hops; hop++) run_hop($urandom_range(10, L_DEC - 40 * NUM_SLOTS), L_DEC + 60, 0);
+      for (int hop = 0; hop < drop_hops; hop++)
+      run_hop($urandom_range(10, L_DEC - 40 * NUM_SLOTS), L_DEC + 60, 0);
       step(L_DEC);
       tready <= 1'b1;
       step(200);
@@ -483,28 +514,36 @@ module tb_event #(
 
     $display("phase 5: run restart");
     start_run();
-    for (int hop = 0; hop < 20; hop++) run_hop($urandom_range(10, L_DEC - 40 * NUM_SLOTS), L_DEC + 60, 0);
+    for (int hop = 0; hop < 20; hop++)
+    run_hop($urandom_range(10, L_DEC - 40 * NUM_SLOTS), L_DEC + 60, 0);
     step(L_DEC + 200);
 
     // Final accounting
     if (expected.size() != 0) fail($sformatf("%0d beats never arrived", expected.size()));
     if (busy) fail("busy after the last release");
-    if (seen_drops != predicted_drops) fail($sformatf("%0d drops, expected %0d", seen_drops, predicted_drops));
+    if (seen_drops != predicted_drops)
+      fail($sformatf("%0d drops, expected %0d", seen_drops, predicted_drops));
     if (predicted_drops == 0) fail("stall phase dropped nothing");
-    if (seen_alarms != predicted_alarms) fail($sformatf("%0d alarm pulses, expected %0d", seen_alarms, predicted_alarms));
+    if (seen_alarms != predicted_alarms)
+      fail($sformatf("%0d alarm pulses, expected %0d", seen_alarms, predicted_alarms));
     if (seen_candidates != predicted_candidates)
       fail($sformatf("%0d candidate pulses, expected %0d", seen_candidates, predicted_candidates));
-    if (seen_done != hop_count) fail($sformatf("%0d decisions_done pulses for %0d hops", seen_done, hop_count));
-    if (seen_hop_done != hop_count) fail($sformatf("%0d hop_done pulses for %0d hops", seen_hop_done, hop_count));
+    if (seen_done != hop_count)
+      fail($sformatf("%0d decisions_done pulses for %0d hops", seen_done, hop_count));
+    if (seen_hop_done != hop_count)
+      fail($sformatf("%0d hop_done pulses for %0d hops", seen_hop_done, hop_count));
     if (seen_late != 3) fail($sformatf("%0d late pulses, expected 3", seen_late));
-    if (last_hop != hop_count - 1) fail($sformatf("last_hop %0d, expected %0d", last_hop, hop_count - 1));
-    if (timed_checks < hop_count / 2) fail($sformatf("only %0d release times checked", timed_checks));
+    if (last_hop != hop_count - 1)
+      fail($sformatf("last_hop %0d, expected %0d", last_hop, hop_count - 1));
+    if (timed_checks < hop_count / 2)
+      fail($sformatf("only %0d release times checked", timed_checks));
     foreach (required[index]) begin
-      if (!transitions.exists(required[index])) fail($sformatf("case never reached: %s", required[index]));
+      if (!transitions.exists(required[index]))
+        fail($sformatf("case never reached: %s", required[index]));
     end
     foreach (transitions[name]) $display("  %-26s %0d", name, transitions[name]);
-    $display("%0d hops, %0d beats, %0d drops, %0d release times checked", hop_count, sent_beats, seen_drops,
-             timed_checks);
+    $display("%0d hops, %0d beats, %0d drops, %0d release times checked", hop_count, sent_beats,
+             seen_drops, timed_checks);
     if (errors == 0) $display("PASS tb_event");
     else $fatal(1, "FAIL tb_event: %0d errors", errors);
     $finish;

@@ -1,0 +1,11 @@
+# Register file test on the small build with the ADC idle
+
+REGS_OUT = $(BUILD_DIR)/regs
+
+TESTS += regs
+
+test-regs:
+	@mkdir -p $(REGS_OUT)
+	gcc -O2 -Wall -Wextra -Werror -Isw -o $(REGS_OUT)/regs_table dv/unit/regs/regs_table.c
+	$(REGS_OUT)/regs_table > $(REGS_OUT)/regs_table.txt
+	$(SIM) -f rtl/brk_small.f rtl/brk_regs_checker.sv rtl/brk_event_checker.sv rtl/brk_fifo_checker.sv dv/unit/regs/tb_regs.sv --top tb_regs --seed $(SEED) +table=$(REGS_OUT)/regs_table.txt

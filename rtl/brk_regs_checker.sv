@@ -1,0 +1,104 @@
+// Bracken-RSP register file checker
+
+module brk_regs_checker #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_apb_psel,
+    input wire        s_apb_penable,
+    input wire        s_apb_pready,
+    input wire        s_apb_pslverr,
+    input wire        run,
+    input wire        run_start,
+    input wire        pipeline_busy,
+    input wire [11:0] err_event,
+    input wire [11:0] err_status,
+    input wire [ 3:0] irq_set,
+    input wire [ 3:0] irq_status,
+    input wire [ 3:0] irq_enable,
+    input wire        irq
+);
+
+  // APB response
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq)
+  else $error("pready or irq high during reset");
+
+  a_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready)
+  else $error("wait state inserted");
+
+  a_pslverr_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
+  else $error("pslverr outside an access phase");
+
+  // Run control
+  a_run_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> run && !$past(run))
+  else $error("run_start not on the rise of run");
+
+  a_run_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) run && !$past(
+      run
+  ) && $past(
+      rst_n
+  ) |-> run_start)
+  else $error("run rose without run_start");
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> !$past(pipeline_busy))
+  else $error("run started while the pipeline was busy");
+
+  // Hardware sets win over W1C clears
+  a_err_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) |err_event |=> (err_status & $past(
+      err_event
+  )) == $past(
+      err_event
+  ))
+  else $error("error event %h lost", $past(err_event));
+
+  a_irq_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) |irq_set |=> (irq_status & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  ))
+  else $error("interrupt set %h lost", $past(irq_set));
+
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == |($past(
+      irq_status
+  ) & $past(
+      irq_enable
+  )))
+  else $error("irq does not follow IRQ_STATUS and IRQ_ENABLE by one cycle");
+
+endmodule
+
+bind brk_regs brk_regs_checker #(
+    .NUM_TX          (NUM_TX),
+    .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+    .NUM_SLOTS       (NUM_SLOTS)
+) u_brk_regs_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .run          (run),
+    .run_start    (run_start),
+    .pipeline_busy(pipeline_busy),
+    .err_event    (err_event),
+    .err_status   (err_status_reg),
+    .irq_set      (irq_set),
+    .irq_status   (irq_status_reg),
+    .irq_enable   (irq_enable_reg),
+    .irq          (irq)
+);
