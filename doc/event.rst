@@ -1,0 +1,96 @@
+Event unit and record release
+=============================
+
+``brk_event`` turns the feature sets of each hop into decisions and event
+records, and releases the records of hop h at a fixed count after its hop-end
+event. This page describes the internal timing that you need when you change
+the unit or its neighbours. The state table, the record layout and the release
+time are given in the specification (Events, Output streams and Timing).
+
+Pending hops
+------------
+
+Each hop-end event (``hop_evt_valid`` with ``hop_evt_start`` low) opens an
+entry in a queue of two pending hops. The entry holds the hop number, the
+event thresholds of the hop's own per-hop set (``HC_*`` fields of
+``hop_evt_cfg``) and a deadline counter loaded with L_DEC - 4. A feature set is
+matched to the entry whose hop number equals its ``FT_HOP`` field, so every
+decision uses the thresholds of its own hop, whatever has been written to the
+registers since.
+
+Decisions
+---------
+
+A feature set passes three registered stages:
+
+#. The pending entry is found.
+#. The energy code and the swing are compared with the entry's thresholds.
+   The timer limits are kept as CAND_TIMEOUT - 1 and STILL_HOPS - 1 with a
+   flag for a zero limit, so that stage 3 needs a single 12-bit compare.
+#. The slot's state, counter and generation are read and written in the same
+   cycle, and the record fields are staged.
+
+The slot state lives in flops. Because the read and the write of a slot are in
+one stage, feature sets may arrive on consecutive cycles. ``decisions_done``
+pulses the cycle after the last slot of a hop is written, so ``slot_held`` is
+already up to date when the tracker sees it. ``alarm_event`` and
+``candidate_event`` pulse the cycle after a slot enters ALARM or CANDIDATE.
+
+Release
+-------
+
+The staged records of two hops are held in flops (161 bits per slot). When the
+head entry's counter reaches zero and all of its decisions are made, the
+release engine reads one beat a cycle. Each beat is registered once and then
+written to the record FIFO, which is a ``brk_fifo`` of 64 beats in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - T_end
+     - Hop-end event, entry opened
+   * - T_end + L_DEC - 3
+     - Release starts, ``last_hop`` loads
+   * - T_end + L_DEC - 2
+     - First beat formed, ``hop_done_event`` and ``late_event`` pulse
+   * - T_end + L_DEC - 1
+     - First beat written to the FIFO, drop decision
+   * - T_end + L_DEC
+     - First beat shown on ``m_axis_evt`` if the FIFO was empty
+
+A hop whose decisions are not complete when its counter reaches zero is marked
+late and starts as soon as they are. Its records carry the late flag, and
+``late_event`` pulses once for the hop.
+
+A record is dropped when the FIFO count at the start of the cycle in which its
+first beat would be written is above 60. The count is taken before the read
+of that cycle. ``evt_drop`` pulses once for each dropped record. Because only
+whole records enter the FIFO, ``tlast`` comes from a count of transferred beats.
+
+Overload
+--------
+
+Below the minimum ramp spacing hop-end events can arrive faster than their
+records leave. A hop-end event that finds both entries in use is not queued,
+``evt_drop`` pulses once, and the feature sets of that hop are discarded
+without changing any state. Such a hop has no records and no
+``decisions_done`` pulse. Feature sets with a hop number that matches no
+pending entry are discarded in the same way.
+
+``busy`` is high while an entry is pending, a release is in progress or a
+feature set is in the decision stages.
+
+Verification
+------------
+
+``make test-event_small`` and ``make test-event_large`` drive feature sets and
+hop-end events directly and compare every record beat, the release cycle of
+every hop whose FIFO was empty, late hops, two pending hops, drops with a
+stalled sink and a run restart against a reference of the state table in the
+testbench. The test fails if any row of the table, the hold case, a
+generation change, a slot that is not live or an invalid column is never
+reached. The bound checker (``rtl/brk_event_checker.sv``) asserts that no
+slot enters ALARM without CANDIDATE and then STILL_CHECK in the same
+generation, the stream holding rules and that records enter the FIFO whole.

@@ -1,0 +1,87 @@
+Register file and memories
+==========================
+
+``brk_regs`` is the APB4 slave of the block. The register map, the reset
+values and the field limits are those of the specification (Registers, Run
+control, Status and errors). The C header ``sw/brk_rsp_regs.h`` gives every
+offset, field mask, reset value, state code, error bit and stream field
+position. This page covers the points that the specification leaves to the
+design.
+
+APB timing
+----------
+
+``s_apb_pready`` is ``rst_n``, so every transfer completes without wait
+states outside reset. The read data and the decode of an unmapped address are
+registered in the setup phase, so a read returns the register as it stood in
+the setup cycle. A write takes effect at the end of its access phase.
+``s_apb_pslverr`` is high only in the access phase of a transfer to an
+unmapped address.
+
+Byte strobes are merged with the current value before the field limits are
+applied, so a partial write of a clamped field is clamped as a whole. GUARD is
+stored as written, because the specification lists no clamp for it.
+
+Run control
+-----------
+
+A start takes effect in the first cycle with ``CTRL.ENABLE`` set, no write of
+0 to ``CTRL.ENABLE`` completing and ``pipeline_busy`` low. ``run`` and
+``STATUS.RUNNING`` rise in the next cycle, together with the one-cycle
+``run_start`` pulse. Writing 0 clears ``run`` in the cycle after the access
+phase.
+
+Shadow and active sets
+----------------------
+
+The shadow set is held in the packed layouts of ``chirp_cfg`` (``CC_*``
+fields) and ``hop_cfg`` (``HC_*`` and ``SC_*`` fields), and the active set is
+a second copy of the same registers. The active set loads at the end of every
+cycle in which ``run_start`` or ``cfg_load`` is high, from the shadow as it
+stood before a write completing in that cycle. A unit that samples
+``chirp_cfg`` or ``hop_cfg`` in the load cycle therefore sees the set in
+force before the load, and the new set is visible from the next cycle.
+
+Interrupt and errors
+--------------------
+
+``err_event`` bit e is a one-cycle pulse of error class e. The sticky bit, the
+counter and ``IRQ_STATUS.ERROR`` follow the set-wins rule of the
+specification. ``irq`` is a register of the OR of ``IRQ_STATUS & IRQ_ENABLE``,
+gated low during reset.
+
+RAM mapping
+-----------
+
+``brk_ram_1p`` and ``brk_ram_1r1w`` keep their behavioural arrays unless
+``BRK_MACROS`` is defined, as it is for synthesis. With it, an array over
+4,096 bits is tiled from ASAP7 macros, and a smaller one stays in flops. The
+wrapper picks the macro whose tiling takes the least area including a 2 um
+placement halo, selects the row with the registered upper address bits after
+the macro and registers the result, so read data is valid exactly two cycles
+after the request in both forms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macros
+   * - ``brk_ram_1p``
+     - ``fakeram_256x64``, ``fakeram7_256x32``, ``fakeram7_128x64``,
+       ``fakeram7_2048x39``, ``fakeram_32x46``
+   * - ``brk_ram_1r1w``
+     - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``
+
+Unused macro bits are written with zero and the write mask of the register
+files is tied high. Simulation models of these macros are in ``syn/models``
+(``syn/models/macros.f``). The register file model returns unknown data when a
+word is read and written in one cycle, which the wrappers' users must avoid.
+
+``brk_fifo`` keeps up to 4,096 bits in flops. A larger FIFO stores its words
+in ``brk_ram_1r1w`` and keeps a prefetch queue of four words in flops, which
+covers the two reads in flight, so it sustains one read a cycle. ``rd_data``
+shows the head whenever ``empty`` is low, ``count`` includes the words in the
+prefetch queue, and a write reaches the head four cycles later.
+
+``make test-mem`` and ``make test-mem_macros`` check both wrappers and the
+FIFO at the array sizes of both builds, behavioural and macro-mapped.
