@@ -236,9 +236,27 @@ module brk_feat #(
       {info_reg[CI_EXP_LSB+EXP_W-1], info_reg[CI_EXP_LSB+:EXP_W], 1'b0};
   assign total_shifted = total_sum_reg >> shift_reg;
 
+  // Start once both the sums and the column information are in, because the
+  // column engine may signal the column's end a few cycles after its last bin
+  reg  sums_ready_reg;
+  reg  info_ready_reg;
+  wire prep_start;
+
+  assign prep_start = (sums_ready_reg | sums_valid_reg) & info_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sums_ready_reg <= 1'b0;
+      info_ready_reg <= 1'b0;
+    end else begin
+      sums_ready_reg <= (sums_ready_reg | sums_valid_reg) & ~prep_start;
+      info_ready_reg <= col_done_valid | (info_ready_reg & ~prep_start);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) prep_valid_reg <= 4'd0;
-    else prep_valid_reg <= {prep_valid_reg[2:0], sums_valid_reg};
+    else prep_valid_reg <= {prep_valid_reg[2:0], prep_start};
   end
 
   always @(posedge clk) begin
@@ -639,6 +657,6 @@ module brk_feat #(
   assign cen_value = cen_value_reg;
   assign cen_done = cen_done_reg;
   assign busy        = (bin_count_reg != {STFT_LOG2{1'b0}}) | bin_valid_reg | sum_last_reg |
-      sums_valid_reg | (|prep_valid_reg) | (ctx_count_reg != {(CTX_AW + 1) {1'b0}});
+      sums_valid_reg | sums_ready_reg | info_ready_reg | (|prep_valid_reg) | (ctx_count_reg != {(CTX_AW + 1) {1'b0}});
 
 endmodule
