@@ -362,7 +362,7 @@ Field limits
 
 A value written outside a field's stated range is stored as the nearest legal
 value, and a read returns the stored value. This applies to REANCHOR, CLUTTER,
-MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, TRAIN, SPAN and ANGLE (ANGLE is clamped
+MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, GUARD, TRAIN, SPAN and ANGLE (ANGLE is clamped
 to -C/2 to C/2-1). RAMP_TOL must be below RAMP_SPACING / 2 minus N times the
 sample interval, and RAMP_SPACING must be at least the minimum spacing given
 under Timing. Outside these limits the block keeps running and keeps its

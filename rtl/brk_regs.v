@@ -377,7 +377,7 @@ module brk_regs #(
           shadow_hc_reg[HC_SPAN_LSB+:4]    <= clamp(wdata[19:16], 4'd1, 4'd8);
         end
         W_CFAR: begin
-          shadow_hc_reg[HC_GUARD_LSB+:4] <= wdata[3:0];
+          shadow_hc_reg[HC_GUARD_LSB+:4] <= clamp(wdata[3:0], 4'd0, 4'd7);
           shadow_hc_reg[HC_TRAIN_LSB+:4] <= clamp(wdata[7:4], 4'd1, 4'd15);
           shadow_hc_reg[HC_SCALE_LSB+:8] <= wdata[15:8];
         end

@@ -146,6 +146,8 @@
 /* CFAR */
 #define BRK_CFAR_GUARD_SHIFT        0
 #define BRK_CFAR_GUARD_MASK         0x0000000Fu
+#define BRK_CFAR_GUARD_MIN          0u
+#define BRK_CFAR_GUARD_MAX          7u
 #define BRK_CFAR_TRAIN_SHIFT        4
 #define BRK_CFAR_TRAIN_MASK         0x000000F0u
 #define BRK_CFAR_TRAIN_MIN          1u

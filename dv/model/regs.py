@@ -58,7 +58,7 @@ class ShadowSet:
                      | _clamp((data >> 12) & 0xF, 1, 15) << 12
                      | _clamp((data >> 16) & 0xF, 1, 8) << 16)
         elif addr == 0x114:
-            value = (data & 0xF) | _clamp((data >> 4) & 0xF, 1, 15) << 4 | (data & 0xFF00)
+            value = _clamp(data & 0xF, 0, 7) | _clamp((data >> 4) & 0xF, 1, 15) << 4 | (data & 0xFF00)
         elif addr == 0x118:
             value = data & 0xFFF
         elif addr in (0x11C, 0x124, 0x128):
