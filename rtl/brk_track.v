@@ -361,7 +361,8 @@ module brk_track #(
           default: ;
         endcase
         if (claimed) begin
-          state_next  = TS_TENTATIVE;
+          // A first hit already at BIRTH makes the slot live at once
+          state_next  = (birth_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) ? TS_LIVE : TS_TENTATIVE;
           range_next  = claim_start;
           span_next   = default_span;
           angle_next  = assigned_angle;

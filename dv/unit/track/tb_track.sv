@@ -482,7 +482,8 @@ module tb_track #(
         if (tracked && slot_model[i].state == FREE) begin
           int r_d;
           r_d = dets[j].bin;
-          slot_model[i].state = TENTATIVE;
+          slot_model[i].state = (birth == 1) ? LIVE : TENTATIVE;
+          if (birth == 1) births_seen++;
           slot_model[i].hits = 1;
           slot_model[i].misses = 0;
           slot_model[i].span = default_span;
