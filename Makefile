@@ -17,13 +17,15 @@ all: lint test elab
 
 ILLEGAL_BUILD_STOP := brk_rsp_build_must_be_2tx_512_8slots_or_1tx_256_2slots
 
-# Lint every shipped build, then check that an illegal build stops
+# Lint every shipped build, then check that an illegal build stops. Unused
+# signals and widths are Verilator's part (-Wall with the waivers in
+# rtl/lint_waivers.vlt); slang adds its extra and conversion checks.
 lint: $(addprefix lint-,$(BUILDS)) lint-illegal
 
 lint-%:
 	@echo "== lint $* build"
 	verilator --lint-only -Wall --top-module brk_rsp -f rtl/brk_$*.f rtl/lint_waivers.vlt
-	slang --top brk_rsp -Weverything -f rtl/brk_$*.f
+	slang --top brk_rsp -Wextra -Wconversion -Werror -f rtl/brk_$*.f
 
 lint-illegal:
 	@echo "== lint of an illegal parameter set must stop"
