@@ -1,6 +1,6 @@
 # Top-level tests: plant, model, simulation, accuracy
 
-TB_FILES  := dv/tb/brk_rsp_sva.sv dv/tb/tb_rsp.sv
+TB_FILES  := -f rtl/brk_checkers.f dv/tb/brk_rsp_sva.sv dv/tb/tb_rsp.sv
 CASE_ROOT := $(BUILD_DIR)/cases
 
 TOP_SMALL := small_static small_walk small_fall_forward small_fall_side small_sit \
