@@ -117,6 +117,7 @@ class Run:
         new_table = []
         for i, (old, cfg) in enumerate(zip(table, params["slots"])):
             entry = old.copy()
+            reborn = False
             if cfg["manual"]:
                 entry.live, entry.manual = 1, 1
                 entry.range_start, entry.span, entry.angle = cfg["range_start"], cfg["span"], cfg["angle"]
@@ -127,11 +128,15 @@ class Run:
                 track = self.tracker[i]
                 entry.manual = 0
                 entry.live = int(track.kind == LIVE)
+
+                # A slot that died and was claimed again in one tracker run holds a new occupant
+                reborn = track.claimed and entry.live and old.live
+                track.claimed = False
                 if entry.live:
                     entry.range_start, entry.span, entry.angle = track.range_start, track.span, track.angle
                 else:
                     entry.range_start, entry.span, entry.angle = 0, 1, 0
-            changed = (entry.live != old.live
+            changed = (entry.live != old.live or reborn
                        or (entry.live and entry.manual != old.manual)
                        or (entry.manual and old.manual and entry.position() != old.position()))
             if changed:

@@ -28,6 +28,7 @@ class TrackSlot:
         self.angle = 0
         self.misses = 0
         self.hits = 0
+        self.claimed = False
 
     def centre(self):
         return self.range_start + self.span // 2
@@ -130,6 +131,7 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
         if not free:
             break
         slot = slots[free[0]]
+        slot.claimed = True
         slot.kind = TENTATIVE
         slot.hits = 1
         slot.misses = 0
