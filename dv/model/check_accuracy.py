@@ -20,9 +20,20 @@ DB_TOLERANCE = 0.25
 VELOCITIES = np.arange(-64, 64)
 
 
+def split_runs(keys):
+    """Run index of each entry: a new run starts where the key does not grow."""
+    runs, run, previous = [], 0, None
+    for key in keys:
+        if previous is not None and key <= previous:
+            run += 1
+        runs.append(run)
+        previous = key
+    return runs
+
+
 def read_ring(path):
-    """{(slot, sample number): (re, im, gap)} from a ring file."""
-    ring = {}
+    """{(run, slot, sample number): (re, im, gap)} from a ring file."""
+    entries = []
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         fields = line.split()
         if not fields:
@@ -32,8 +43,11 @@ def read_ring(path):
             words = [int(w, 16) for w in fields[2:]]
         except ValueError:
             raise ModelError(f"{path}:{number}: cannot parse the line") from None
+        entries.append((16 * hop + sample, words))
+    ring = {}
+    for run, (sample_number, words) in zip(split_runs([e[0] for e in entries]), entries):
         for slot, word in enumerate(words):
-            ring[(slot, 16 * hop + sample)] = (signed(word, 24), signed(word >> 24, 24), word >> 48)
+            ring[(run, slot, sample_number)] = (signed(word, 24), signed(word >> 24, 24), word >> 48)
     return ring
 
 
@@ -51,34 +65,46 @@ def read_columns(path):
                             live=(header >> 12) & 1, valid=(header >> 13) & 1,
                             e=signed(header >> 16, 5), gaps=header >> 24,
                             power=np.array(beats[2:], dtype=np.int64), line=number))
+    for run, column in zip(split_runs([(c["hop"], c["slot"]) for c in columns]), columns):
+        column["run"] = run
     return columns
 
 
 def read_records(path):
-    records = {}
+    """[(run, hop, slot, beats)] in stream order, or None without the file."""
     if not path.exists():
         return None
+    rows = []
     for line in path.read_text().splitlines():
         beats = [int(w, 16) for w in line.split()]
         if len(beats) != 4:
             raise ModelError(f"{path}: record line with {len(beats)} beats")
-        records[(beats[0] & 0xFFFFFFFF, (beats[0] >> 32) & 0xF)] = beats
-    return records
+        rows.append((beats[0] & 0xFFFFFFFF, (beats[0] >> 32) & 0xF, beats))
+    runs = split_runs([(hop, slot) for hop, slot, _ in rows])
+    return [(run, hop, slot, beats) for run, (hop, slot, beats) in zip(runs, rows)]
 
 
-def fill_counts(columns):
-    """Ring fill count of every column, from the generation runs of its slot."""
-    last = {}
+def fill_counts(columns, records, ring):
+    """Ring fill count of every column: samples of its generation written in its run."""
+    generation = {}
+    for column in columns:
+        generation[(column["run"], column["hop"], column["slot"])] = column["generation"]
+    for run, hop, slot, beats in records or []:
+        generation[(run, hop, slot)] = (beats[0] >> 36) & 0xFF
+    first_sample = {}
+    for run, _, sample_number in ring:
+        first_sample[run] = min(first_sample.get(run, sample_number), sample_number)
     fills = []
     for column in columns:
-        key = column["slot"]
-        previous = last.get(key)
-        if previous and previous[0] == column["hop"] - 1 and previous[1] == column["generation"]:
-            fill = min(128, previous[2] + 16)
-        else:
-            fill = 16
-        last[key] = (column["hop"], column["generation"], fill)
-        fills.append(fill)
+        run, hop, slot, gen = column["run"], column["hop"], column["slot"], column["generation"]
+        start = hop
+        # Walk back while the generation is known to be the same or is unknown (dropped items)
+        while start - 1 >= first_sample.get(run, 0) // 16:
+            earlier = generation.get((run, start - 1, slot))
+            if earlier is not None and earlier != gen:
+                break
+            start -= 1
+        fills.append(min(128, 16 * (hop - start + 1)))
     return fills
 
 
@@ -100,9 +126,9 @@ def check_column(column, fill, ring, hann, failures, records):
     c_re = np.zeros(128, dtype=np.int64)
     c_im = np.zeros(128, dtype=np.int64)
     for j in range(128 - fill, 128):
-        key = (slot, 16 * hop - 112 + j)
+        key = (column["run"], slot, 16 * hop - 112 + j)
         if key not in ring:
-            raise ModelError(f"{name}: ring sample {key[1]} missing from act_ring.txt")
+            raise ModelError(f"{name}: ring sample {key[2]} missing from act_ring.txt")
         c_re[j], c_im[j] = ring[key][0], ring[key][1]
     c = c_re + 1j * c_im
 
@@ -144,7 +170,7 @@ def check_column(column, fill, ring, hann, failures, records):
 
     # Reported features of a valid column above the floor
     if records is not None and column["valid"]:
-        beats = records.get((hop, slot))
+        beats = records.get((column["run"], hop, slot))
         if beats is None:
             failures.append(f"{name}: no record for a streamed column")
             return True
@@ -181,8 +207,10 @@ def main_for(case_dir):
         hann = signal.get_window("hann", 128)
         print(f"accuracy: {len(columns)} columns from {case_dir}", flush=True)
         full = 0
-        for column, fill in zip(columns, fill_counts(columns)):
-            full += check_column(column, fill, ring, hann, failures, records)
+        fills = fill_counts(columns, records, ring)
+        by_key = None if records is None else {(r, h, s): b for r, h, s, b in records}
+        for column, fill in zip(columns, fills):
+            full += check_column(column, fill, ring, hann, failures, by_key)
         print(f"accuracy: Parseval checked on {len(columns)} columns, spectrum and features "
               f"on the {full} with a full ring (partly filled columns are not held to the dB target)")
         if records is None:

@@ -361,12 +361,15 @@ class Model:
         """items: (hop, first entry cycle, last entry cycle, beats). Returns the kept flags."""
         kept = []
         occupancy = 0
+        ordinal = {}
         for hop, low, high, beats in items:
+            ordinal[hop] = ordinal.get(hop, -1) + 1
             if high < stall_until:
                 keep = occupancy + beats <= capacity
                 occupancy += beats if keep else 0
                 if not keep:
-                    self.status.error(error, high)
+                    # Every dropped item counts, so give each its own cycle
+                    self.status.error(error, low + ordinal[hop])
             elif low >= stall_until + occupancy:
                 keep = True
             else:
