@@ -73,12 +73,13 @@ schedule, and the slot's last step carries the ring write.
      - Absolute bin r0 + j and the span test; table data
    * - 3
      - Read decision; A K partial products
-   * - 5
+   * - 4
      - ``cv_rd_en`` and ``cv_rd_addr``
    * - 6
-     - RNE(A K, 14)
+     - RNE(A K, 14); channel vector on ``cv_rd_data``
    * - 7
-     - Coefficient with the sign (-1)^r; channel vector on ``cv_rd_data``
+     - Coefficient with the sign (-1)^r; channel vector registered, zero for
+       a bin that was not read
    * - 8
      - Eight partial products
    * - 9

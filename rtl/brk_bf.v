@@ -125,15 +125,15 @@ module brk_bf #(
 
   // Address stage and the delay to the coefficient
   reg  [                4:0] step_valid_pipe_reg;
-  reg  [                4:0] step_use_pipe_reg;
+  reg  [                3:0] step_use_pipe_reg;
   reg  [                4:0] step_first_pipe_reg;
   reg  [                4:0] step_last_pipe_reg;
   reg  [         SLOT_W-1:0] step_slot_pipe_reg  [          0:4];
   reg  [          CV_AW-1:0] g3_addr_reg;
-  reg  [          CV_AW-1:0] g4_addr_reg;
   reg                        cv_rd_en_reg;
   reg  [          CV_AW-1:0] cv_rd_addr_reg;
   wire                       g3_use;
+  reg  [       2*PROF_W-1:0] cv_data_reg;
 
   // Coefficient and multiply-accumulate
   wire [               31:0] coef;
@@ -371,12 +371,12 @@ module brk_bf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       step_valid_pipe_reg <= 5'd0;
-      step_use_pipe_reg   <= 5'd0;
+      step_use_pipe_reg   <= 4'd0;
       cv_rd_en_reg        <= 1'b0;
     end else begin
       step_valid_pipe_reg <= {step_valid_pipe_reg[3:0], g2_valid_reg};
-      step_use_pipe_reg   <= {step_use_pipe_reg[3:0], g3_use};
-      cv_rd_en_reg        <= step_use_pipe_reg[1];
+      step_use_pipe_reg   <= {step_use_pipe_reg[2:0], g3_use};
+      cv_rd_en_reg        <= step_use_pipe_reg[0];
     end
   end
 
@@ -389,14 +389,18 @@ module brk_bf #(
     step_slot_pipe_reg[3] <= step_slot_pipe_reg[2];
     step_slot_pipe_reg[4] <= step_slot_pipe_reg[3];
     g3_addr_reg           <= {g2_ch_reg, g2_bin_reg[BIN_W-1:0]};
-    g4_addr_reg           <= g3_addr_reg;
-    cv_rd_addr_reg        <= g4_addr_reg;
+    cv_rd_addr_reg        <= g3_addr_reg;
   end
 
   assign cv_rd_en   = cv_rd_en_reg;
   assign cv_rd_addr = cv_rd_addr_reg;
 
-  // Channel coefficient, ready with the channel vector five stages on
+  // Register the channel vector, zero for a bin that was not read
+  always @(posedge clk) begin
+    cv_data_reg <= step_use_pipe_reg[3] ? cv_rd_data : {(2 * PROF_W) {1'b0}};
+  end
+
+  // Channel coefficient, ready with the registered channel vector
   brk_bf_coef #(
       .NUM_TX(NUM_TX)
   ) u_coef (
@@ -414,12 +418,11 @@ module brk_bf #(
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (step_valid_pipe_reg[4]),
-      .in_use    (step_use_pipe_reg[4]),
       .in_first  (step_first_pipe_reg[4]),
       .in_last   (step_last_pipe_reg[4]),
       .in_tag    (step_slot_pipe_reg[4]),
       .in_coef   (coef),
-      .in_data   (cv_rd_data),
+      .in_data   (cv_data_reg),
       .out_valid (mac_valid),
       .out_tag   (mac_slot),
       .out_sample(mac_sample)

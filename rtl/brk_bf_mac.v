@@ -6,7 +6,6 @@ module brk_bf_mac #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             in_valid,
-    input  wire             in_use,
     input  wire             in_first,
     input  wire             in_last,
     input  wire [TAG_W-1:0] in_tag,
@@ -137,9 +136,9 @@ module brk_bf_mac #(
     out_tag   <= tag_5_reg;
   end
 
-  // Zero the data of an unused bin and split each part so no multiplier exceeds 16 x 16
-  assign data_re = in_use ? in_data[PART_W-1:0] : {PART_W{1'b0}};
-  assign data_im = in_use ? in_data[2*PART_W-1:PART_W] : {PART_W{1'b0}};
+  // Split each data part so that no multiplier exceeds 16 x 16
+  assign data_re = in_data[PART_W-1:0];
+  assign data_im = in_data[2*PART_W-1:PART_W];
   assign coef_re = $signed(in_coef[COEF_W-1:0]);
   assign coef_im = $signed(in_coef[2*COEF_W-1:COEF_W]);
   assign re_low  = $signed({{(COEF_W - HALF_W) {1'b0}}, data_re[HALF_W-1:0]});
