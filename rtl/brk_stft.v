@@ -302,13 +302,11 @@ module brk_stft #(
   always @(posedge clk) begin
     if (!rst_n) begin
       scale_valid_reg <= {SCALE_STAGES{1'b0}};
+      scale_first_reg <= {SCALE_STAGES{1'b0}};
     end else begin
       scale_valid_reg <= {scale_valid_reg[SCALE_STAGES-2:0], data_valid_reg};
+      scale_first_reg <= {scale_first_reg[SCALE_STAGES-2:0], data_valid_reg & data_first_reg};
     end
-  end
-
-  always @(posedge clk) begin
-    scale_first_reg <= {scale_first_reg[SCALE_STAGES-2:0], data_first_reg};
   end
 
   // Window address one cycle ahead of the product stage

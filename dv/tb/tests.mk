@@ -25,6 +25,16 @@ test-top-$(subst _,-,$(1)):
 	@echo "PASS top-$(subst _,-,$(1))"
 endef
 
+# Start from unknown register values instead of random ones, so that any
+# control state left without a reset shows up as X at the outputs
+TESTS += top-small-static-x
+.PHONY: test-top-small-static-x
+test-top-small-static-x:
+	python3 dv/plant/make_case.py dv/tests/cases/small_static.json $(CASE_ROOT)/small_static_x
+	python3 dv/model/run_model.py $(CASE_ROOT)/small_static_x
+	$(SIM) -f rtl/brk_small.f $(TB_FILES) --top tb_rsp --seed $(SEED) +case=$(CASE_ROOT)/small_static_x
+	@echo "PASS top-small-static-x"
+
 $(foreach case,$(TOP_SMALL),$(eval $(call TOP_TEST,$(case),small)))
 $(foreach case,$(TOP_LARGE),$(eval $(call TOP_TEST,$(case),large)))
 
