@@ -11,7 +11,7 @@ include tools/tools.mk
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 
-.PHONY: all lint elab test synth lint-illegal elab-illegal
+.PHONY: all lint elab test synth mutants lint-illegal elab-illegal
 
 all: lint test elab
 
@@ -57,3 +57,7 @@ elab-%:
 test:
 	python3 dv/run_tests.py --known doc/known_issues.rst $(TESTS)
 synth: $(addprefix synth-,$(BUILDS))
+
+# Apply each drawn mutant to a copy of the tree and run the test that must catch it
+mutants:
+	python3 dv/mutants/mutants.py run

@@ -155,7 +155,7 @@ def draw(args):
 def run(args):
     rows = [row for row in load() if not args.units or row["unit"] in args.units]
     work = ROOT / "build" / "mutants"
-    killed, survived, unbuilt = [], [], []
+    killed, survived, unbuilt, waived = [], [], [], []
     for row in rows:
         if args.only and row["id"] not in args.only:
             continue
@@ -178,7 +178,22 @@ def run(args):
             continue
         lines[index] = lines[index].replace(row["old"], row["new"])
         target.write_text("\n".join(lines) + "\n")
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> test-{row['test']}", flush=True)
+        test = row["test"]
+        if test.startswith("waived:"):
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} waived, {test[7:].strip()}")
+            waived.append(row["id"])
+            continue
+        if test.startswith("equivalent:"):
+            script = test[11:].strip()
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> equivalence proof {script}",
+                  flush=True)
+            proof = subprocess.run(["bash", str(ROOT / script), str(copy)], cwd=copy,
+                                   capture_output=True, text=True)
+            outcome = "proved equivalent" if proof.returncode == 0 else "proof failed or undecided"
+            print(f"   {outcome}")
+            (killed if proof.returncode == 0 else survived).append(row["id"])
+            continue
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> test-{test}", flush=True)
         lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "brk_rsp",
                                "-f", "rtl/brk_small.f"], cwd=copy, capture_output=True, text=True)
         if lint.returncode != 0:
@@ -193,10 +208,13 @@ def run(args):
             outcome = "survived (wall-clock limit, no kill)"
         print(f"   {outcome}")
         (killed if outcome == "killed" else survived).append(row["id"])
-    print(f"{len(killed)} killed, {len(survived)} survived, {len(unbuilt)} not run")
+    print(f"{len(killed)} killed or proved equivalent, {len(survived)} survived, "
+          f"{len(waived)} waived, {len(unbuilt)} not run")
     if survived:
         print("survivors: " + ", ".join(survived))
-    return 1 if survived else 0
+    if len(waived) > 2:
+        print("more than two waived mutants")
+    return 1 if survived or len(waived) > 2 else 0
 
 
 def main():
