@@ -314,3 +314,110 @@ Coverage build
 ``make tb-coverage-small`` (or ``-large``) builds the testbench with Verilator
 line, branch and user coverage into ``build/coverage/``. The binary takes the
 same ``+case=DIR`` argument. It is not part of ``make test``.
+
+
+Tracker and large-build tests
+-----------------------------
+
+These tests run the tracker on walking, falling and crossing occupants and
+compare every record, column and ring sample with the model, as the other
+top-level tests do. They are registered in ``dv/tb/tracker.mk``. Every
+scenario sets ``TRACK_EN`` with its own ``MAX_DET``, ``BIRTH``, ``DEATH``,
+``DEFAULT_SPAN`` and ``GATE``, so births and deaths show in the records as
+changes of the live flag and the generation.
+
+You should know one property of the data path before you read a tracker
+trace. The range window is applied after the mean is removed, so a strong
+moving occupant leaves a small, changing residue at range bin 0 that the
+clutter filter cannot cancel. It is detected as a peak 30 to 40 dB below the
+occupant. The scenarios keep ``MAX_DET`` near the number of occupants so
+that this peak takes a slot only when an occupant is missed, and several
+traces show it being born as a ghost occupant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - What it checks
+   * - ``top-trk-small-two``
+     - 14
+     - Two walkers born with BIRTH 2 at hop 2. One stops without breathing,
+       fades with ``CLUTTER`` 4 and dies at hop 7, and the freed slot is
+       taken by the bin 0 peak.
+   * - ``top-trk-small-rebirth``
+     - 23
+     - A slot with valid columns dies at hop 14 and is born again at hop 15
+       in the middle of its column window. Its columns stay invalid until
+       hop 22, a full window of the new generation.
+   * - ``top-trk-small-reuse``
+     - 23
+     - As above with BIRTH 1, so the slot dies and is claimed again in one
+       tracker run. Its generation must advance, so the new occupant starts
+       with an empty ring, history and event state.
+   * - ``top-large-trk-occupants``
+     - 11
+     - Four walkers, one of which stops and dies at hop 5. Five slots are
+       born at hops 2, 3 and 5.
+   * - ``top-large-trk-cross``
+     - 12
+     - Two occupants at angle bins 3 and -3 walking toward each other in
+       range. Both tracks share range bin 81 from hop 3 and survive.
+   * - ``top-large-fall-held``
+     - 20
+     - A forward fall followed by two tracked slots. Both become candidates
+       at hop 9 and are held. Their occupant leaves their range gates, so
+       they coast for ten hops with ``DEATH`` 2 and still reach the alarm
+       (hop 19).
+   * - ``top-large-trk-eight-live``
+     - 9
+     - Six vibrating reflectors and two walkers keep all eight slots live
+       from hop 1, and the decision latency is checked on every hop.
+   * - ``top-large-trk-tx1``
+     - 11
+     - A reflector approaching at 1.5 m/s in a manual and a tracked slot, so
+       the TX1 correction uses a centroid of about 14 bins from hop 8.
+
+The tracker tests run in 15 to 55 s each. At the time of writing
+``top-trk-small-two``, ``top-trk-small-rebirth``, ``top-large-trk-occupants``
+and ``top-trk-small-reuse`` fail against the RTL. The first three show a
+tentative slot (BIRTH above 1) in the track table with its position instead
+of range start 0, span 1 and angle 0. The last shows a slot that died and was
+claimed in one tracker run keep its generation.
+
+Deliberate test bug
+~~~~~~~~~~~~~~~~~~~
+
+The table lists a deliberate test bug. It is applied to a copy of the RTL in
+the build folder and never to ``rtl/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Applied as
+     - Caught by
+   * - The TX1 correction always uses velocity bin 0
+     - ``brk_rom_corr`` renamed in the copy and wrapped by a module that
+       ties its ``velocity`` input to 0
+     - ``top-large-trk-tx1``: ring samples differ from hop 8, when the first
+       centroid is returned
+
+Full-length runs
+~~~~~~~~~~~~~~~~
+
+The RTL tests squeeze a fall into a few hops and use a stillness timer of
+two hops. ``dv/model/full_length.py`` runs forward and sideways falls and a
+crossing of two walkers at their real length through the model only, with
+the real ``STILL_HOPS`` of 3,125 and ``CAND_TIMEOUT`` of 625 and the
+thresholds set for the plant. A fall is a second of walking, a one-second
+fall and ten seconds lying still (about 3,900 hops), and the crossing lasts
+3 s. The script follows the model's hop loop with its own units, with ideal
+timing and no gaps, and synthesizes each hop's ramps in one array step. It
+prints, for each build and scenario, whether an alarm was raised and when,
+and for the crossing whether one generation of one slot followed each
+walker to the end.
+
+Run it with ``make model-full-length`` or, for one case,
+``python3 dv/model/full_length.py --build small --scenario crossing``. It is
+not part of ``make test`` because it takes far longer than two minutes.
