@@ -124,6 +124,10 @@ class Body:
             elif kind == "bend":
                 # Bend down and come back up within the duration
                 pose = blend(pose, BENT, math.sin(math.pi * fraction) ** 2)
+            elif kind == "arm":
+                # Swing one arm forward and back within the duration
+                pose = reach(pose, activity.get("side", "right"), activity.get("reach", 0.45),
+                             math.sin(math.pi * fraction) ** 2)
             elif kind == "slump":
                 pose = blend(pose, POSES[activity.get("to", "floor")], fraction)
             elif kind == "fall":
@@ -167,6 +171,16 @@ def swing(pose, elapsed, speed):
     for name in ("head", "chest", "abdomen", "pelvis", "arm_l", "arm_r"):
         x, y, z = result[name]
         result[name] = (x, y, z + bob)
+    return result
+
+
+def reach(pose, side, distance, weight):
+    """Raise the arm and hand of one side forward by up to distance metres."""
+    result = dict(pose)
+    suffix = "_l" if side == "left" else "_r"
+    for name, share in (("arm" + suffix, 0.4), ("hand" + suffix, 1.0)):
+        x, y, z = pose[name]
+        result[name] = (x, y + share * distance * weight, z + 0.5 * share * distance * weight)
     return result
 
 

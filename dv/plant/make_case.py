@@ -106,6 +106,26 @@ def resolve_cycle(at, schedule, spacing, tol, ramps_per_hop):
     return schedule[ramp]["cycle"] + at.get("offset", 0)
 
 
+def write_expected_apb(out, writes, moved):
+    """Register writes as the model takes them, with some writes moved.
+
+    A write with expect_at reaches the DUT at its own cycle and the model at
+    expect_at. A case uses it for a request that the DUT holds back, such as
+    a start that waits for the pipeline to go idle.
+    """
+    path = out / "apb_expect.txt"
+    if not moved:
+        path.unlink(missing_ok=True)
+        return
+    shifted = [(moved.get(index, cycle), name, value)
+               for index, (cycle, name, value) in enumerate(writes)]
+    timed = sorted((w for w in shifted if w[0] >= 0), key=lambda w: w[0])
+    with open(path, "w") as handle:
+        for cycle, name, value in [w for w in shifted if w[0] < 0] + timed:
+            handle.write(f"{cycle} {address(name):03x} {value:08x}\n")
+    print(f"plant: {len(moved)} writes moved for the model in {path.name}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case", type=Path)
@@ -198,9 +218,13 @@ def main():
               f"span {span}, angle {angle}", flush=True)
 
     # Resolve the scenario register writes
+    moved = {}
     for write in spec.get("registers", []):
         cycle = resolve_cycle(write.get("at", "pre"), schedule, spacing, tol, ramps_per_hop)
         writes.append((cycle, write["name"], encode(write["name"], write["value"])))
+        if "expect_at" in write:
+            moved[len(writes) - 1] = resolve_cycle(write["expect_at"], schedule, spacing, tol,
+                                                   ramps_per_hop)
     if spec.get("stop_at_end", True):
         writes.append((end, "CTRL", 0))
     timed = sorted((w for w in writes if w[0] >= 0), key=lambda w: w[0])
@@ -210,6 +234,8 @@ def main():
     with open(args.out / "apb.txt", "w") as handle:
         for cycle, name, value in [w for w in writes if w[0] < 0] + timed:
             handle.write(f"{cycle} {address(name):03x} {value:08x}\n")
+
+    write_expected_apb(args.out, writes, moved)
 
     # Size the watchdog from the stimulus and the stream drain
     flags = dict(spec.get("flags", {}))
