@@ -9,7 +9,9 @@ SEED      ?= 1
 include tools/tools.mk
 
 TESTS :=
--include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+# The top-level fragment defines TOP_TEST, which the other top-level fragments use
+-include dv/tb/tests.mk
+-include $(filter-out dv/tb/tests.mk,$(sort $(wildcard dv/*/tests.mk dv/tb/*.mk dv/unit/*/tests.mk)))
 
 .PHONY: all lint elab test synth mutants lint-illegal elab-illegal
 
