@@ -442,6 +442,9 @@ module brk_track #(
     end
   endgenerate
 
-  assign busy = (phase_reg != PH_IDLE) | core_busy | release_reg | ack_reg;
+  // A table waiting for its swap is not work in progress: after a stop the
+  // swap never comes, and the next run start rebuilds the table anyway
+  assign busy = (phase_reg != PH_IDLE) & (phase_reg != PH_READY) | core_busy | release_reg |
+      ack_reg;
 
 endmodule
