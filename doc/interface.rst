@@ -671,9 +671,16 @@ e = b - 15, from -15 to 9. The scaled samples are
 * u(j) = SAT(RNE(c(j), e), 16) for e above 0,
 
 and the windowed samples are x(j) = RNE(u(j) H(j), 15), 16-bit complex. The
-128-point FFT F_128 gives X(k), with 23-bit parts, and the column bin is
-P(k) = RNE(Xr(k)^2 + Xi(k)^2, 14), a 32-bit unsigned value. P(k) 2^(2e + 14)
-approximates |DFT of c(j) H(j) / 32768|^2.
+128-point FFT F_128 gives X(k), with 23-bit parts.
+
+The column bins are scaled by the energy of the windowed input, so that even
+a column whose energy sits under the taper of the window keeps its resolution.
+With E_in = sum over j of |x(j)|^2 (exact), the column shift is
+s = max(0, bitlen(E_in) - 24), from 0 to 14, and the column bin is
+P(k) = Xr(k)^2 + Xi(k)^2 for s = 0 and P(k) = RNE(Xr(k)^2 + Xi(k)^2, s)
+otherwise, a 32-bit unsigned value that never reaches 2^32. The column scale
+is g = 2e + s, from -30 to 32, and P(k) 2^g approximates
+|DFT of c(j) H(j) / 32768|^2.
 
 A scatterer approaching the sensor moves its energy to FFT bins just below
 128, one receding to bins just above 0. The velocity bin v of FFT bin k is
@@ -683,10 +690,11 @@ positive velocity is approach and negative velocity is recession, and FFT bin
 negative velocity. Columns are presented and analysed in velocity order, v
 from -64 to 63, that is FFT bin (-v) mod 128.
 
-Parseval bound. With E_in = sum over j of |x(j)|^2, every column satisfies
-|2^14 sum P(k) - 128 E_in| <= 2^-10 (128 E_in) + 2^9 sqrt(128 E_in) + 2^21.
-The bound covers the twiddle quantization (three rounded twiddle stages), the
-rounding of each twiddle product and the rounding of P(k).
+Parseval bound. Every column satisfies
+|2^s sum P(k) - 128 E_in| <= 2^-10 (128 E_in) + 2^9 sqrt(128 E_in) +
+2^(s + 7) + 2^13. The bound covers the twiddle quantization (three rounded
+twiddle stages), the rounding of each twiddle product and the rounding of
+P(k).
 
 The gap count of a column is the number of its samples, among those not
 taken as zero, that carry the gap flag. A column is valid when the slot is
@@ -699,11 +707,11 @@ Features
 For each column, with P(v) in velocity order:
 
 * S0 = sum of P(v), exact.
-* Energy codes. For an exact unsigned value Q and exponent e, the energy code
-  is 0 if Q = 0. Otherwise let p be the bit position of Q's leading one. The
-  code is 512 (p + 2e + 31) + mant, where mant is the nine bits of Q below the
-  leading one (shifted left with zero fill if p < 9). Codes grow with
-  Q 2^(2e) and are compared as unsigned numbers. The total energy code is the
+* Energy codes. For an exact unsigned value Q and the column scale g, the
+  energy code is 0 if Q = 0. Otherwise let p be the bit position of Q's
+  leading one. The code is 512 max(0, p + g + 17) + mant, where mant is the
+  nine bits of Q below the leading one (shifted left with zero fill if
+  p < 9). Codes grow with Q 2^g and are compared as unsigned numbers. The total energy code is the
   code of S0, and the band energy codes are the codes of the sum of P(v) over
   velocity bins v from the band's low to its high edge, inclusive (empty if
   low > high).
@@ -876,8 +884,8 @@ fourth beat of every record.
      - [15:0], [31:16], [47:32]
      - Total, band 0 and band 1 energy codes
    * - 1
-     - [52:48]
-     - Column exponent e, signed
+     - [54:48]
+     - Column scale g, signed
    * - 1
      - [63:56]
      - Gap samples in the column window
@@ -921,8 +929,8 @@ Every hop yields one column for each live slot, in slot order. A column is
    * - 0
      - Hop number
    * - 1
-     - [3:0] slot, [11:4] generation, [12] live, [13] valid, [20:16] exponent
-       e (signed), [31:24] gap samples
+     - [3:0] slot, [11:4] generation, [12] live, [13] valid, [22:16] column
+       scale g (signed), [31:24] gap samples
    * - 2 to 129
      - P in velocity order, v = -64 first
 
