@@ -13,7 +13,7 @@ module brk_event #(
     input  wire [                31:0] hop_evt_hop,
     input  wire [196+17*NUM_SLOTS-1:0] hop_evt_cfg,
     input  wire                        feat_valid,
-    input  wire [               179:0] feat_data,
+    input  wire [               181:0] feat_data,
     output wire                        m_axis_evt_tvalid,
     input  wire                        m_axis_evt_tready,
     output wire [                63:0] m_axis_evt_tdata,
@@ -68,18 +68,18 @@ module brk_event #(
   localparam R_ETOT = 25;
   localparam R_EB0 = 41;
   localparam R_EB1 = 57;
-  localparam R_EXP = 73;
-  localparam R_GAPS = 78;
-  localparam R_CENT = 86;
-  localparam R_SPREAD = 98;
-  localparam R_ENV10 = 114;
-  localparam R_ENV90 = 122;
-  localparam R_SWING = 130;
-  localparam R_ANGLE = 137;
-  localparam R_SPAN = 141;
-  localparam R_COUNT = 145;
-  localparam R_CLIP = 157;
-  localparam REC_W = 161;
+  localparam R_SCALE = 73;
+  localparam R_GAPS = 80;
+  localparam R_CENT = 88;
+  localparam R_SPREAD = 100;
+  localparam R_ENV10 = 116;
+  localparam R_ENV90 = 124;
+  localparam R_SWING = 132;
+  localparam R_ANGLE = 139;
+  localparam R_SPAN = 143;
+  localparam R_COUNT = 147;
+  localparam R_CLIP = 159;
+  localparam REC_W = 163;
 
   // Thresholds kept per pending hop
   localparam T_MOT_ON = 0;
@@ -417,7 +417,7 @@ module brk_event #(
   assign record[R_ETOT+:16] = f2_data_reg[FT_ETOT_LSB-FT_SLOT_LSB+:16];
   assign record[R_EB0+:16] = f2_data_reg[FT_EB0_LSB-FT_SLOT_LSB+:16];
   assign record[R_EB1+:16] = f2_data_reg[FT_EB1_LSB-FT_SLOT_LSB+:16];
-  assign record[R_EXP+:5] = f2_data_reg[FT_EXP_LSB-FT_SLOT_LSB+:5];
+  assign record[R_SCALE+:SCALE_W] = f2_data_reg[FT_SCALE_LSB-FT_SLOT_LSB+:SCALE_W];
   assign record[R_GAPS+:8] = f2_data_reg[FT_GAPS_LSB-FT_SLOT_LSB+:8];
   assign record[R_CENT+:12] = f2_data_reg[FT_CENT_LSB-FT_SLOT_LSB+:12];
   assign record[R_SPREAD+:16] = f2_data_reg[FT_SPREAD_LSB-FT_SLOT_LSB+:16];
@@ -462,8 +462,8 @@ module brk_event #(
       2'd1: begin
         beat = {
           rel_record[R_GAPS+:8],
-          3'b000,
-          rel_record[R_EXP+:5],
+          1'b0,
+          rel_record[R_SCALE+:SCALE_W],
           rel_record[R_EB1+:16],
           rel_record[R_EB0+:16],
           rel_record[R_ETOT+:16]

@@ -9,7 +9,7 @@ module brk_event_checker #(
     input wire         rst_n,
     input wire         run_start,
     input wire         feat_valid,
-    input wire [179:0] feat_data,
+    input wire [181:0] feat_data,
     input wire         m_axis_evt_tvalid,
     input wire         m_axis_evt_tready,
     input wire [ 63:0] m_axis_evt_tdata,

@@ -15,14 +15,14 @@ module brk_feat #(
     input  wire [                31:0] col_bin_data,
     input  wire [                 6:0] col_bin_index,
     input  wire                        col_done_valid,
-    input  wire [                81:0] col_info,
+    input  wire [                83:0] col_info,
     output wire                        col_rd_en,
     output wire [                 1:0] col_rd_bank,
     output wire [                 6:0] col_rd_addr,
     input  wire [                31:0] col_rd_data,
     output wire                        col_release,
     output wire                        feat_valid,
-    output wire [               179:0] feat_data,
+    output wire [               181:0] feat_data,
     output wire                        cen_valid,
     output wire [                 3:0] cen_slot,
     output wire [                 7:0] cen_gen,
@@ -44,7 +44,6 @@ module brk_feat #(
   localparam SUM_W = 39;
   localparam LOW_W = 20;
   localparam HIGH_W = SUM_W - LOW_W;
-  localparam EXP_W = 5;
   localparam SHIFT_W = 5;
   localparam TOTAL_W = 17;
   localparam TOTAL9_W = 21;
@@ -57,8 +56,7 @@ module brk_feat #(
   localparam CTX_AW = 2;
   localparam ENV_W = 7;
   localparam [6:0] SHIFT_BASE = 7'd16;
-  localparam [6:0] CODE_BIAS = 7'd31;
-  localparam MANT_W = 9;
+  localparam LENGTH_FIRST = 17;
   localparam [7:0] CENT_MAX = 8'd63;
   localparam [7:0] CENT_MIN = 8'hc0;
 
@@ -203,24 +201,24 @@ module brk_feat #(
   wire [ENERGY_W-1:0] band1_code;
 
   brk_feat_code u_code_total (
-      .clk     (clk),
-      .value   (total_sum_reg),
-      .exponent(info_reg[CI_EXP_LSB+:EXP_W]),
-      .code    (total_code)
+      .clk  (clk),
+      .value(total_sum_reg),
+      .scale(info_reg[CI_SCALE_LSB+:SCALE_W]),
+      .code (total_code)
   );
 
   brk_feat_code u_code_band0 (
-      .clk     (clk),
-      .value   (band0_sum_reg),
-      .exponent(info_reg[CI_EXP_LSB+:EXP_W]),
-      .code    (band0_code)
+      .clk  (clk),
+      .value(band0_sum_reg),
+      .scale(info_reg[CI_SCALE_LSB+:SCALE_W]),
+      .code (band0_code)
   );
 
   brk_feat_code u_code_band1 (
-      .clk     (clk),
-      .value   (band1_sum_reg),
-      .exponent(info_reg[CI_EXP_LSB+:EXP_W]),
-      .code    (band1_code)
+      .clk  (clk),
+      .value(band1_sum_reg),
+      .scale(info_reg[CI_SCALE_LSB+:SCALE_W]),
+      .code (band1_code)
   );
 
   reg  [        3:0] prep_valid_reg;
@@ -228,13 +226,20 @@ module brk_feat #(
   reg                zero_reg;
   reg  [TOTAL_W-1:0] total_reg;
   reg                below_reg;
-  wire [        6:0] total_lead;
   wire [  SUM_W-1:0] total_shifted;
+  reg  [SHIFT_W-1:0] total_length;
 
-  // Recover the leading-one position from the code
-  assign total_lead = total_code[ENERGY_W-1:MANT_W] - CODE_BIAS -
-      {info_reg[CI_EXP_LSB+EXP_W-1], info_reg[CI_EXP_LSB+:EXP_W], 1'b0};
   assign total_shifted = total_sum_reg >> shift_reg;
+
+  // Find sh, the bit length of S0 / 2^17
+  integer length_bit;
+  always @(*) begin
+    total_length = {SHIFT_W{1'b0}};
+    for (length_bit = LENGTH_FIRST; length_bit < SUM_W; length_bit = length_bit + 1) begin
+      if (total_sum_reg[length_bit])
+        total_length = length_bit[SHIFT_W-1:0] - SHIFT_BASE[SHIFT_W-1:0];
+    end
+  end
 
   // Start once both the sums and the column information are in, because the
   // column engine may signal the column's end a few cycles after its last bin
@@ -261,13 +266,9 @@ module brk_feat #(
 
   always @(posedge clk) begin
     if (prep_valid_reg[1]) begin
-      zero_reg  <= (total_code == {ENERGY_W{1'b0}});
+      zero_reg  <= (total_sum_reg == {SUM_W{1'b0}});
       below_reg <= (total_code < column_floor_reg);
-      if (total_code != {ENERGY_W{1'b0}} && total_lead > SHIFT_BASE) begin
-        shift_reg <= total_lead[SHIFT_W-1:0] - SHIFT_BASE[SHIFT_W-1:0];
-      end else begin
-        shift_reg <= {SHIFT_W{1'b0}};
-      end
+      shift_reg <= total_length;
     end
     if (prep_valid_reg[2]) total_reg <= total_shifted[TOTAL_W-1:0];
   end
@@ -417,8 +418,8 @@ module brk_feat #(
   assign arrive_live = tag_valid_reg[1] & arrive_info[CI_LIVE];
   assign header_beat = {
     arrive_info[CI_GAPS_LSB+:8],
-    3'd0,
-    arrive_info[CI_EXP_LSB+:EXP_W],
+    1'b0,
+    arrive_info[CI_SCALE_LSB+:SCALE_W],
     2'd0,
     arrive_info[CI_VALID],
     arrive_info[CI_LIVE],
@@ -598,19 +599,19 @@ module brk_feat #(
   assign ctx_retire = swing_valid;
 
   always @(*) begin
-    feat_word                    = {FEAT_W{1'b0}};
-    feat_word[FT_HOP_LSB+:HOP_W] = retire_info[CI_HOP_LSB+:HOP_W];
-    feat_word[FT_SLOT_LSB+:4]    = retire_info[CI_SLOT_LSB+:4];
-    feat_word[FT_GEN_LSB+:GEN_W] = retire_info[CI_GEN_LSB+:GEN_W];
-    feat_word[FT_LIVE]           = retire_info[CI_LIVE];
-    feat_word[FT_MANUAL]         = retire_info[CI_MANUAL];
-    feat_word[FT_VALID]          = retire_valid;
-    feat_word[FT_EXP_LSB+:EXP_W] = retire_info[CI_EXP_LSB+:EXP_W];
-    feat_word[FT_GAPS_LSB+:8]    = retire_info[CI_GAPS_LSB+:8];
-    feat_word[FT_RANGE_LSB+:8]   = retire_info[CI_RANGE_LSB+:8];
-    feat_word[FT_ANGLE_LSB+:4]   = retire_info[CI_ANGLE_LSB+:4];
-    feat_word[FT_SPAN_LSB+:4]    = retire_info[CI_SPAN_LSB+:4];
-    feat_word[FT_CLIP_LSB+:4]    = retire_info[CI_CLIP_LSB+:4];
+    feat_word                        = {FEAT_W{1'b0}};
+    feat_word[FT_HOP_LSB+:HOP_W]     = retire_info[CI_HOP_LSB+:HOP_W];
+    feat_word[FT_SLOT_LSB+:4]        = retire_info[CI_SLOT_LSB+:4];
+    feat_word[FT_GEN_LSB+:GEN_W]     = retire_info[CI_GEN_LSB+:GEN_W];
+    feat_word[FT_LIVE]               = retire_info[CI_LIVE];
+    feat_word[FT_MANUAL]             = retire_info[CI_MANUAL];
+    feat_word[FT_VALID]              = retire_valid;
+    feat_word[FT_SCALE_LSB+:SCALE_W] = retire_info[CI_SCALE_LSB+:SCALE_W];
+    feat_word[FT_GAPS_LSB+:8]        = retire_info[CI_GAPS_LSB+:8];
+    feat_word[FT_RANGE_LSB+:8]       = retire_info[CI_RANGE_LSB+:8];
+    feat_word[FT_ANGLE_LSB+:4]       = retire_info[CI_ANGLE_LSB+:4];
+    feat_word[FT_SPAN_LSB+:4]        = retire_info[CI_SPAN_LSB+:4];
+    feat_word[FT_CLIP_LSB+:4]        = retire_info[CI_CLIP_LSB+:4];
     if (retire_valid) begin
       feat_word[FT_FLOOR]              = ctx_below_reg[ctx_retire_reg];
       feat_word[FT_ETOT_LSB+:ENERGY_W] = ctx_total_code_reg[ctx_retire_reg];

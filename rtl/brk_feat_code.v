@@ -3,20 +3,22 @@
 module brk_feat_code (
     input  wire        clk,
     input  wire [38:0] value,
-    input  wire [ 4:0] exponent,
+    input  wire [ 6:0] scale,
     output wire [15:0] code
 );
 
   localparam VALUE_W = 39;
   localparam MANT_W = 9;
-  localparam [6:0] CODE_BIAS = 7'd31;
+  localparam SCALE_W = 7;
+  localparam LEVEL_W = 8;
+  localparam [LEVEL_W-1:0] CODE_BIAS = 8'd17;
 
   // Stage 1: leading one
   reg [5:0] position;
   reg [VALUE_W-2:0] value_reg;
   reg [5:0] lead_reg;
   reg lead_zero_reg;
-  reg [4:0] exponent_reg;
+  reg [SCALE_W-1:0] scale_reg;
 
   integer bit_index;
   always @(*) begin
@@ -30,24 +32,24 @@ module brk_feat_code (
     value_reg     <= value[VALUE_W-2:0];
     lead_reg      <= position;
     lead_zero_reg <= ~(|value);
-    exponent_reg  <= exponent;
+    scale_reg     <= scale;
   end
 
   // Stage 2: normalize and form the code
   wire [VALUE_W+MANT_W-2:0] extended;
   wire [VALUE_W+MANT_W-2:0] normal;
+  wire [       LEVEL_W-1:0] level;
   reg  [              15:0] code_reg;
 
   assign extended = {value_reg, {MANT_W{1'b0}}};
   assign normal   = extended >> lead_reg;
+  assign level    = {2'b00, lead_reg} + CODE_BIAS + {scale_reg[SCALE_W-1], scale_reg};
 
+  // Clamp a negative level to zero
   always @(posedge clk) begin
     if (lead_zero_reg) code_reg <= 16'd0;
-    else begin
-      code_reg <= {
-        {1'b0, lead_reg} + CODE_BIAS + {exponent_reg[4], exponent_reg, 1'b0}, normal[MANT_W-1:0]
-      };
-    end
+    else if (level[LEVEL_W-1]) code_reg <= {7'd0, normal[MANT_W-1:0]};
+    else code_reg <= {level[LEVEL_W-2:0], normal[MANT_W-1:0]};
   end
 
   assign code = code_reg;

@@ -22,7 +22,7 @@ module brk_stft #(
     output wire [                 31:0] col_bin_data,
     output wire [                  6:0] col_bin_index,
     output wire                         col_done_valid,
-    output wire [                 81:0] col_info,
+    output wire [                 83:0] col_info,
     input  wire                         col_rd_en,
     input  wire [                  1:0] col_rd_bank,
     input  wire [                  6:0] col_rd_addr,
@@ -42,7 +42,7 @@ module brk_stft #(
   localparam [1:0] LAST_BANK = 2'd2;
   localparam MAX_W = 24;
   localparam LENGTH_W = 5;
-  localparam EXP_W = 5;
+  localparam SHIFT_W = 4;
   localparam GAPS_W = 8;
   localparam FILL_W = 8;
   localparam DESC_INFO_W = COL_INFO_W - 2;
@@ -53,6 +53,13 @@ module brk_stft #(
   localparam SCALE_STAGES = 4;
   localparam FFT_OUT_W = 23;
   localparam POWER_STAGES = 5;
+  localparam SQUARE_W = 2 * WIN_W;
+  localparam HALF_W = 16;
+  localparam ENERGY_LOW_W = 24;
+  localparam ENERGY_HIGH_W = 24;
+  localparam TOP_W = 24;
+  localparam TOP_DROP = 8;
+  localparam TOP_USED = 15;
 
   // Slot information words
   wire [SLOT_INFO_W-1:0] info_word[0:NUM_SLOTS-1];
@@ -230,26 +237,29 @@ module brk_stft #(
     tag_length_reg[1] <= tag_length_reg[0];
   end
 
-  // Descriptor fields of the slot being read
-  reg [DESC_INFO_W-1:0] desc_stage_reg;
-  reg                   desc_full_reg;
-  reg                   desc_live_reg;
+  // Descriptor fields of the slot being read, with 2e in the scale field
+  reg  [DESC_INFO_W-1:0] desc_stage_reg;
+  reg                    desc_full_reg;
+  reg                    desc_live_reg;
+  wire [   LENGTH_W-1:0] exponent;
+
+  assign exponent = slot_length_reg - 5'd15;
 
   always @(posedge clk) begin
     if (reading && last_sample) begin
-      desc_stage_reg                    <= {DESC_INFO_W{1'b0}};
-      desc_stage_reg[CI_HOP_LSB+:HOP_W] <= hop_reg;
-      desc_stage_reg[CI_SLOT_LSB+:4]    <= {{(4 - SLOT_W) {1'b0}}, slot_reg};
-      desc_stage_reg[CI_GEN_LSB+:GEN_W] <= slot_info_reg[SI_GEN_LSB+:GEN_W];
-      desc_stage_reg[CI_LIVE]           <= slot_info_reg[SI_LIVE];
-      desc_stage_reg[CI_MANUAL]         <= slot_info_reg[SI_MANUAL];
-      desc_stage_reg[CI_EXP_LSB+:EXP_W] <= slot_length_reg - 5'd15;
-      desc_stage_reg[CI_RANGE_LSB+:8]   <= slot_info_reg[SI_RANGE_LSB+:8];
-      desc_stage_reg[CI_ANGLE_LSB+:4]   <= slot_info_reg[SI_ANGLE_LSB+:4];
-      desc_stage_reg[CI_SPAN_LSB+:4]    <= slot_info_reg[SI_SPAN_LSB+:4];
-      desc_stage_reg[CI_CLIP_LSB+:4]    <= clip_reg;
-      desc_full_reg                     <= (slot_info_reg[SI_FILL_LSB+:FILL_W] == 8'd128);
-      desc_live_reg                     <= slot_info_reg[SI_LIVE];
+      desc_stage_reg                        <= {DESC_INFO_W{1'b0}};
+      desc_stage_reg[CI_HOP_LSB+:HOP_W]     <= hop_reg;
+      desc_stage_reg[CI_SLOT_LSB+:4]        <= {{(4 - SLOT_W) {1'b0}}, slot_reg};
+      desc_stage_reg[CI_GEN_LSB+:GEN_W]     <= slot_info_reg[SI_GEN_LSB+:GEN_W];
+      desc_stage_reg[CI_LIVE]               <= slot_info_reg[SI_LIVE];
+      desc_stage_reg[CI_MANUAL]             <= slot_info_reg[SI_MANUAL];
+      desc_stage_reg[CI_SCALE_LSB+:SCALE_W] <= {exponent[LENGTH_W-1], exponent, 1'b0};
+      desc_stage_reg[CI_RANGE_LSB+:8]       <= slot_info_reg[SI_RANGE_LSB+:8];
+      desc_stage_reg[CI_ANGLE_LSB+:4]       <= slot_info_reg[SI_ANGLE_LSB+:4];
+      desc_stage_reg[CI_SPAN_LSB+:4]        <= slot_info_reg[SI_SPAN_LSB+:4];
+      desc_stage_reg[CI_CLIP_LSB+:4]        <= clip_reg;
+      desc_full_reg                         <= (slot_info_reg[SI_FILL_LSB+:FILL_W] == 8'd128);
+      desc_live_reg                         <= slot_info_reg[SI_LIVE];
     end
   end
 
@@ -295,6 +305,7 @@ module brk_stft #(
   // Scale and window
   reg  [SCALE_STAGES-1:0] scale_valid_reg;
   reg  [SCALE_STAGES-1:0] scale_first_reg;
+  reg  [SCALE_STAGES-1:0] scale_last_reg;
   wire [       WIN_W-1:0] window;
   wire [       WIN_W-1:0] scaled_re;
   wire [       WIN_W-1:0] scaled_im;
@@ -303,9 +314,11 @@ module brk_stft #(
     if (!rst_n) begin
       scale_valid_reg <= {SCALE_STAGES{1'b0}};
       scale_first_reg <= {SCALE_STAGES{1'b0}};
+      scale_last_reg  <= {SCALE_STAGES{1'b0}};
     end else begin
       scale_valid_reg <= {scale_valid_reg[SCALE_STAGES-2:0], data_valid_reg};
       scale_first_reg <= {scale_first_reg[SCALE_STAGES-2:0], data_valid_reg & data_first_reg};
+      scale_last_reg  <= {scale_last_reg[SCALE_STAGES-2:0], data_valid_reg & data_last_reg};
     end
   end
 
@@ -361,6 +374,90 @@ module brk_stft #(
     if (desc_push) desc_mem_reg[desc_wr_reg] <= desc_word;
   end
 
+  // Input energy: squares of the windowed parts
+  reg         [         2:0] energy_valid_reg;
+  reg         [         1:0] energy_first_reg;
+  reg         [         2:0] energy_last_reg;
+  reg         [SQUARE_W-1:0] square_re_reg;
+  reg         [SQUARE_W-1:0] square_im_reg;
+  wire signed [SQUARE_W-1:0] product_re;
+  wire signed [SQUARE_W-1:0] product_im;
+
+  assign product_re = $signed(scaled_re) * $signed(scaled_re);
+  assign product_im = $signed(scaled_im) * $signed(scaled_im);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      energy_valid_reg <= 3'd0;
+      energy_first_reg <= 2'd0;
+      energy_last_reg  <= 3'd0;
+    end else begin
+      energy_valid_reg <= {energy_valid_reg[1:0], scale_valid_reg[SCALE_STAGES-1]};
+      energy_first_reg <= {energy_first_reg[0], scale_first_reg[SCALE_STAGES-1]};
+      energy_last_reg  <= {energy_last_reg[1:0], scale_last_reg[SCALE_STAGES-1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    square_re_reg <= product_re;
+    square_im_reg <= product_im;
+  end
+
+  // Add the two squares in 16-bit halves
+  reg [HALF_W:0] pair_low_reg;
+  reg [HALF_W:0] pair_high_reg;
+
+  always @(posedge clk) begin
+    pair_low_reg <= {1'b0, square_re_reg[HALF_W-1:0]} + {1'b0, square_im_reg[HALF_W-1:0]};
+    pair_high_reg <= {1'b0, square_re_reg[SQUARE_W-1:HALF_W]} +
+        {1'b0, square_im_reg[SQUARE_W-1:HALF_W]};
+  end
+
+  // Accumulate each half over the column
+  reg [ ENERGY_LOW_W-1:0] energy_low_reg;
+  reg [ENERGY_HIGH_W-1:0] energy_high_reg;
+
+  always @(posedge clk) begin
+    if (energy_valid_reg[1]) begin
+      energy_low_reg <= (energy_first_reg[1] ? {ENERGY_LOW_W{1'b0}} : energy_low_reg) +
+          {{(ENERGY_LOW_W - HALF_W - 1) {1'b0}}, pair_low_reg};
+      energy_high_reg <= (energy_first_reg[1] ? {ENERGY_HIGH_W{1'b0}} : energy_high_reg) +
+          {{(ENERGY_HIGH_W - HALF_W - 1) {1'b0}}, pair_high_reg};
+    end
+  end
+
+  // Join the halves into E_in / 2^16
+  reg top_valid_reg;
+  reg [TOP_W-1:0] energy_top_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) top_valid_reg <= 1'b0;
+    else top_valid_reg <= energy_valid_reg[2] & energy_last_reg[2];
+  end
+
+  always @(posedge clk) begin
+    if (energy_valid_reg[2] && energy_last_reg[2]) begin
+      energy_top_reg <= {{(TOP_W + HALF_W - ENERGY_LOW_W) {1'b0}},
+          energy_low_reg[ENERGY_LOW_W-1:HALF_W]} + energy_high_reg;
+    end
+  end
+
+  // Find the column shift, the bit length of E_in / 2^24
+  reg [SHIFT_W-1:0] top_length;
+  reg [SHIFT_W-1:0] pending_shift_reg;
+
+  integer top_bit;
+  always @(*) begin
+    top_length = {SHIFT_W{1'b0}};
+    for (top_bit = 0; top_bit < TOP_USED; top_bit = top_bit + 1) begin
+      if (energy_top_reg[TOP_DROP+top_bit]) top_length = top_bit[SHIFT_W-1:0] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (top_valid_reg) pending_shift_reg <= top_length;
+  end
+
   // FFT
   wire                 fft_valid;
   wire                 fft_first;
@@ -386,11 +483,20 @@ module brk_stft #(
       .out_im   (fft_im)
   );
 
-  // Bin power
+  // Bin power, with the shift taken over at the first output of each column
   reg  [   POWER_STAGES-1:0] power_valid_reg;
   reg  [   POWER_STAGES-1:0] power_first_reg;
   reg  [STFT_LOG2-1:0] power_index_reg[0:POWER_STAGES-1];
+  reg  [SHIFT_W-1:0] power_shift_reg[0:POWER_STAGES-1];
+  reg  [SHIFT_W-1:0] column_shift_reg;
+  wire [SHIFT_W-1:0] bin_shift;
   wire [BIN_POWER_W-1:0] power;
+
+  assign bin_shift = fft_first ? pending_shift_reg : column_shift_reg;
+
+  always @(posedge clk) begin
+    if (fft_valid) column_shift_reg <= bin_shift;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -404,8 +510,10 @@ module brk_stft #(
   always @(posedge clk) begin
     power_first_reg    <= {power_first_reg[POWER_STAGES-2:0], fft_first};
     power_index_reg[0] <= fft_index;
+    power_shift_reg[0] <= bin_shift;
     for (power_stage = 1; power_stage < POWER_STAGES; power_stage = power_stage + 1) begin
       power_index_reg[power_stage] <= power_index_reg[power_stage-1];
+      power_shift_reg[power_stage] <= power_shift_reg[power_stage-1];
     end
   end
 
@@ -413,20 +521,22 @@ module brk_stft #(
       .clk      (clk),
       .real_part(fft_re),
       .imag_part(fft_im),
+      .shift    (bin_shift),
       .power    (power)
   );
 
   // Column writes and bank ownership
-  wire                  bin_valid;
-  wire [ STFT_LOG2-1:0] bin_index;
-  reg  [ STFT_LOG2-1:0] bin_count_reg;
-  reg  [           1:0] write_bank_reg;
-  reg  [           1:0] banks_used_reg;
-  reg  [           1:0] banks_used_next;
-  reg                   col_done_reg;
-  reg  [COL_INFO_W-1:0] col_info_reg;
-  wire                  column_open;
-  wire                  column_close;
+  wire                   bin_valid;
+  wire [  STFT_LOG2-1:0] bin_index;
+  reg  [  STFT_LOG2-1:0] bin_count_reg;
+  reg  [            1:0] write_bank_reg;
+  reg  [            1:0] banks_used_reg;
+  reg  [            1:0] banks_used_next;
+  reg                    col_done_reg;
+  reg  [ COL_INFO_W-1:0] col_info_reg;
+  reg  [DESC_INFO_W-1:0] close_info;
+  wire                   column_open;
+  wire                   column_close;
 
   assign bin_valid    = power_valid_reg[POWER_STAGES-1];
   assign bin_index    = power_index_reg[POWER_STAGES-1];
@@ -457,8 +567,15 @@ module brk_stft #(
     end
   end
 
+  // Add the column shift to 2e
+  always @(*) begin
+    close_info = desc_mem_reg[desc_rd_reg];
+    close_info[CI_SCALE_LSB+:SCALE_W] = close_info[CI_SCALE_LSB+:SCALE_W] +
+        {{(SCALE_W - SHIFT_W) {1'b0}}, power_shift_reg[POWER_STAGES-1]};
+  end
+
   always @(posedge clk) begin
-    if (column_close) col_info_reg <= {write_bank_reg, desc_mem_reg[desc_rd_reg]};
+    if (column_close) col_info_reg <= {write_bank_reg, close_info};
   end
 
   // Descriptor queue pointers

@@ -15,6 +15,11 @@ module brk_stft_checker #(
     input logic [                  2:0] desc_count,
     input logic                         fft_valid,
     input logic                         fft_first,
+    input logic                         shift_load,
+    input logic [                  1:0] energy_top,
+    input logic                         power_check,
+    input logic [                 46:0] power_wide,
+    input logic [                  3:0] power_shift,
     input logic                         column_open,
     input logic                         bin_valid,
     input logic [                  1:0] write_bank,
@@ -38,6 +43,7 @@ module brk_stft_checker #(
   logic [SLOT_W-1:0] ring_slot;
   logic [7:0] fft_count;
   logic [1:0] next_bank;
+  logic shift_pending;
 
   assign next_bank = (oldest_bank == 2'd2) ? 2'd0 : oldest_bank + 2'd1;
 
@@ -47,7 +53,10 @@ module brk_stft_checker #(
       oldest_bank <= '0;
       ring_run    <= '0;
       fft_count   <= '0;
+      shift_pending <= 1'b0;
     end else begin
+      if (shift_load) shift_pending <= 1'b1;
+      else if (fft_valid && fft_first) shift_pending <= 1'b0;
       ready_count <= ready_count + col_done_valid - col_release;
       if (col_release) oldest_bank <= next_bank;
       if (ring_rd_en) begin
@@ -90,6 +99,20 @@ module brk_stft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fft_valid |-> fft_first == (fft_count == 8'd0))
   else $error("brk_stft: transform output frame boundary out of step");
 
+  // Each column's shift is found before its first transform output
+  assert property (@(posedge clk) disable iff (!rst_n) shift_load |-> !shift_pending)
+  else $error("brk_stft: column shift found before the previous one was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fft_valid && fft_first |-> shift_pending)
+  else $error("brk_stft: transform output starts before its column shift is found");
+
+  assert property (@(posedge clk) disable iff (!rst_n) shift_load |-> energy_top == 2'd0)
+  else $error("brk_stft: input energy reaches 2^38");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      power_check |-> (power_wide >> power_shift) < 47'h1_0000_0000)
+  else $error("brk_stft: column bin reaches 2^32");
+
   // A bank is never written before it is released
   assert property (@(posedge clk) disable iff (!rst_n) column_open |-> banks_used < 2'd3 || col_release)
   else $error("brk_stft: column written into a bank that is not released");
@@ -130,13 +153,18 @@ bind brk_stft brk_stft_checker #(
     .desc_count    (desc_count_reg),
     .fft_valid     (fft_valid),
     .fft_first     (fft_first),
+    .shift_load    (top_valid_reg),
+    .energy_top    (energy_top_reg[23:22]),
+    .power_check   (power_valid_reg[3]),
+    .power_wide    (u_power.wide),
+    .power_shift   (u_power.shift_4_reg),
     .column_open   (column_open),
     .bin_valid     (bin_valid),
     .write_bank    (write_bank_reg),
     .bin_index     (bin_index),
     .banks_used    (banks_used_reg),
     .col_done_valid(col_done_valid),
-    .col_info_bank (col_info[81:80]),
+    .col_info_bank (col_info[83:82]),
     .col_rd_en     (col_rd_en),
     .col_rd_bank   (col_rd_bank),
     .col_rd_addr   (col_rd_addr),

@@ -262,7 +262,7 @@ module tb_event #(
     data[FT_MANUAL] = manual;
     data[FT_VALID] = valid;
     data[FT_FLOOR] = floor;
-    data[FT_EXP_LSB+:5] = $urandom;
+    data[FT_SCALE_LSB+:SCALE_W] = $urandom;
     data[FT_GAPS_LSB+:8] = $urandom;
     data[FT_RANGE_LSB+:8] = $urandom;
     data[FT_ANGLE_LSB+:4] = $urandom;
@@ -286,7 +286,7 @@ module tb_event #(
         field(cand_in, 51, 1) | field(late, 52, 1) | field(manual, 53, 1) |
         field(data[FT_RANGE_LSB+:8], 56, 8);
     beat1 = field(energy, 0, 16) | field(data[FT_EB0_LSB+:16], 16, 16) |
-        field(data[FT_EB1_LSB+:16], 32, 16) | field(data[FT_EXP_LSB+:5], 48, 5) |
+        field(data[FT_EB1_LSB+:16], 32, 16) | field(data[FT_SCALE_LSB+:SCALE_W], 48, SCALE_W) |
         field(data[FT_GAPS_LSB+:8], 56, 8);
     beat2 = field(data[FT_CENT_LSB+:12], 0, 12) | field(data[FT_SPREAD_LSB+:16], 16, 16) | field(
         data[FT_ENV10_LSB+:8], 32, 8) | field(data[FT_ENV90_LSB+:8], 40, 8) | field(swing, 48, 7) |

@@ -14,13 +14,13 @@ def velocity_order(bins):
     return [bins[fft_bin(v)] for v in VELOCITIES]
 
 
-def energy_code(value, exponent):
+def energy_code(value, scale):
     if value == 0:
         return 0
     p = value.bit_length() - 1
     below = value - (1 << p)
     mant = below >> (p - 9) if p >= 9 else below << (9 - p)
-    return 512 * (p + 2 * exponent + 31) + mant
+    return 512 * max(0, p + scale + 17) + mant
 
 
 def rne(value, shift):
@@ -30,15 +30,15 @@ def rne(value, shift):
     return q + 1 if r > half or (r == half and q & 1) else q
 
 
-def column_features(power, exponent, valid, band0, band1, floor):
+def column_features(power, scale, valid, band0, band1, floor):
     """power in velocity order. Returns the feature dict with the history entry."""
     out = dict(total=0, band0=0, band1=0, below=0, c16=0, d16=0, env10=0, env90=0, entry=0)
     if not valid:
         return out
     s0 = sum(power)
-    out["total"] = energy_code(s0, exponent)
+    out["total"] = energy_code(s0, scale)
     for name, (low, high) in (("band0", band0), ("band1", band1)):
-        out[name] = energy_code(sum(p for v, p in zip(VELOCITIES, power) if low <= v <= high), exponent)
+        out[name] = energy_code(sum(p for v, p in zip(VELOCITIES, power) if low <= v <= high), scale)
     out["below"] = int(out["total"] < floor)
     if out["below"] or s0 == 0:
         return out
@@ -79,7 +79,7 @@ class FeatureModel:
 
     def column(self, info, bins, band0, band1, floor):
         power = velocity_order(bins)
-        out = column_features(power, info["exp"], info["valid"], band0, band1, floor)
+        out = column_features(power, info["scale"], info["valid"], band0, band1, floor)
         slot = info["slot"]
         if self.generation[slot] != info["gen"]:
             self.history[slot] = [0] * HISTORY
@@ -95,5 +95,5 @@ class FeatureModel:
 
 def stream_beats(info, bins):
     header = (info["slot"] | info["gen"] << 4 | info["live"] << 12 | info["valid"] << 13
-              | (info["exp"] & 0x1F) << 16 | info["gaps"] << 24)
+              | (info["scale"] & 0x7F) << 16 | info["gaps"] << 24)
     return [info["hop"] & 0xFFFFFFFF, header] + velocity_order(bins)

@@ -11,10 +11,10 @@ from feat_model import STFT_N, FeatureModel, fft_bin, stream_beats
 # Feature set fields: name, lowest bit, width
 FT_FIELDS = [
     ("hop", 0, 32), ("slot", 32, 4), ("gen", 36, 8), ("live", 44, 1), ("manual", 45, 1),
-    ("valid", 46, 1), ("below", 47, 1), ("exp", 48, 5), ("gaps", 53, 8), ("range", 61, 8),
-    ("angle", 69, 4), ("span", 73, 4), ("clip", 77, 4), ("total", 81, 16), ("band0", 97, 16),
-    ("band1", 113, 16), ("c16", 129, 12), ("d16", 141, 16), ("env10", 157, 8),
-    ("env90", 165, 8), ("swing", 173, 7),
+    ("valid", 46, 1), ("below", 47, 1), ("scale", 48, 7), ("gaps", 55, 8), ("range", 63, 8),
+    ("angle", 71, 4), ("span", 75, 4), ("clip", 79, 4), ("total", 83, 16), ("band0", 99, 16),
+    ("band1", 115, 16), ("c16", 131, 12), ("d16", 143, 16), ("env10", 159, 8),
+    ("env90", 167, 8), ("swing", 175, 7),
 ]
 BIN_MAX = (1 << 32) - 1
 
@@ -99,7 +99,7 @@ def main():
             info = {
                 "hop": hop, "slot": slot, "gen": generation[slot], "live": int(rng.random() < 0.8),
                 "manual": rng.randint(0, 1), "valid": int(rng.random() < 0.85),
-                "exp": rng.choice([-15, 9, rng.randint(-15, 9)]), "gaps": rng.randint(0, 128),
+                "scale": rng.choice([-30, 32, rng.randint(-30, 32), rng.randint(-30, 32)]), "gaps": rng.randint(0, 128),
                 "range": rng.randint(0, 255), "angle": rng.randint(0, 15), "span": rng.randint(1, 8),
                 "clip": rng.randint(0, 15),
             }
@@ -107,7 +107,7 @@ def main():
                 info["valid"] = 0
             bins = make_bins(rng, kind)
             stimulus.append(" ".join(f"{info[key] & 0xFFFFFFFF:x}" for key in
-                                     ("hop", "slot", "gen", "live", "manual", "valid", "exp", "gaps",
+                                     ("hop", "slot", "gen", "live", "manual", "valid", "scale", "gaps",
                                       "range", "angle", "span", "clip")))
             stimulus.append(" ".join(f"{value:x}" for value in bins))
             out = model.column(info, bins, band0, band1, floor)

@@ -26,6 +26,13 @@ def slot_case(rng, case):
         return rng.randint(1 << 15, (1 << 16) - 1), 128
     if case == "tiny":
         return rng.randint(1, 31), 128
+    if case == "faint":
+        # Samples far below the slot maximum keep the input energy under 2^24
+        return rng.randint(1 << 16, (1 << 23) - 1), 128
+    if case == "loud":
+        return rng.randint((1 << 23) - 64, 1 << 23), 128
+    if case == "taper":
+        return rng.randint(1, (1 << 23) - 1), 128
     if case == "partial":
         return rng.randint(1, (1 << 23) - 1), rng.choice([0, 1, 2, 64, 100, 126, 127])
     return rng.randint(1, (1 << 23) - 1), rng.choice([128, 128, 128, rng.randint(0, 128)])
@@ -34,6 +41,7 @@ def slot_case(rng, case):
 def make_slot(rng, case, hop):
     maximum, fill = slot_case(rng, case)
     gap_rate = rng.choice([0.0, 0.0, 0.02, 0.1, 0.5])
+    edge = rng.randint(2, 16)
     samples, gaps = [], []
     for j in range(STFT_N):
         if j < STFT_N - fill:
@@ -44,14 +52,25 @@ def make_slot(rng, case, hop):
         elif rng.random() < gap_rate:
             samples.append((0, 0))
             gaps.append(1)
+        elif case == "taper" and edge <= j < STFT_N - edge:
+            samples.append((0, 0))
+            gaps.append(0)
         else:
-            low = -maximum if maximum < (1 << 23) else -(1 << 23)
             high = min(maximum, (1 << 23) - 1)
-            samples.append((rng.randint(low, high), rng.randint(low, high)))
+            if case == "faint":
+                high = maximum >> rng.randint(4, 12)
+            low = -high if maximum < (1 << 23) else -(1 << 23)
+            if case == "loud":
+                # A full-scale tone puts the largest energy in one bin
+                samples.append((high, low) if rng.random() < 0.8 else (low, high))
+            else:
+                samples.append((rng.randint(low, high), rng.randint(low, high)))
             gaps.append(0)
     # Put the maximum itself in one live sample
     live_positions = [j for j in range(STFT_N - fill, STFT_N) if not gaps[j]]
-    if maximum and live_positions:
+    if case == "taper":
+        live_positions = [j for j in live_positions if j < edge or j >= STFT_N - edge]
+    if maximum and live_positions and case != "faint":
         j = rng.choice(live_positions)
         value = -maximum if rng.random() < 0.5 or maximum > (1 << 23) - 1 else maximum
         samples[j] = (value, samples[j][1]) if rng.random() < 0.5 else (samples[j][0], value)
@@ -78,10 +97,12 @@ def main():
 
     rng = random.Random(args.seed)
     args.out.mkdir(parents=True, exist_ok=True)
-    cases = ["zero", "largest", "edge15", "edge16", "tiny", "partial", "random", "random"]
+    cases = ["zero", "largest", "edge15", "edge16", "tiny", "faint", "taper", "loud", "partial", "random",
+             "random"]
     stimulus, expected = [str(args.hops)], []
     hop = rng.randint(0, 1 << 20)
     columns = 0
+    shifts = set()
     for hop_count in range(args.hops):
         hop += rng.choice([1, 1, 1, 3, 7])
         clip = rng.randint(0, 15)
@@ -99,10 +120,11 @@ def main():
             start = (16 * (hop + 1)) % STFT_N
             for j in range(STFT_N):
                 ring[slot * STFT_N + (start + j) % STFT_N] = (gaps[j], samples[j])
-            bins, exponent, gap_count = column(samples, gaps, info["fill"], info["max"])
+            bins, scale, gap_count = column(samples, gaps, info["fill"], info["max"])
+            shifts.add(scale - 2 * (info["max"].bit_length() - 15))
             valid = int(info["live"] and info["fill"] == STFT_N and gap_count <= gap_limit)
             fields = [hop, slot, info["gen"], info["live"], info["manual"], valid,
-                      exponent & 0x1F, gap_count, info["range"], info["angle"], info["span"], clip]
+                      scale & 0x7F, gap_count, info["range"], info["angle"], info["span"], clip]
             expected.append(" ".join(f"{value:x}" for value in fields))
             expected.append(" ".join(f"{value:x}" for value in bins))
             columns += 1
@@ -113,6 +135,7 @@ def main():
     (args.out / "stft_in.txt").write_text("\n".join(stimulus) + "\n")
     (args.out / "stft_expected.txt").write_text("\n".join(expected) + "\n")
     print(f"wrote {args.hops} hops and {columns} columns to {args.out}")
+    print(f"column shifts used: {sorted(shifts)}")
 
 
 if __name__ == "__main__":

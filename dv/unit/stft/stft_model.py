@@ -74,7 +74,7 @@ def bit_length(value):
 
 
 def column(samples, gaps, fill, maximum):
-    """Return (bins, exponent, gap count) for 128 ring samples, oldest first.
+    """Return (bins, column scale, gap count) for 128 ring samples, oldest first.
 
     samples is a list of (re, im) pairs and gaps a list of gap flags.
     """
@@ -95,8 +95,20 @@ def column(samples, gaps, fill, maximum):
             u = tuple(sat(rne(part, exponent), 16) for part in c)
         points.append(tuple(rne(part * hann(j), 15) for part in u))
     spectrum = fft(points)
-    bins = [rne(xr * xr + xi * xi, 14) for xr, xi in spectrum]
-    return bins, exponent, gap_count
+    energy = sum(xr * xr + xi * xi for xr, xi in points)
+    shift = max(0, bit_length(energy) - 24)
+    bins = [rne(xr * xr + xi * xi, shift) for xr, xi in spectrum]
+    assert all(b < (1 << 32) for b in bins), "column bin reaches 2^32"
+    check_parseval(bins, energy, shift)
+    return bins, 2 * exponent + shift, gap_count
+
+
+def check_parseval(bins, energy, shift):
+    # The bound of the specification on the sum of the column bins
+    scaled = STFT_N * energy
+    error = abs((sum(bins) << shift) - scaled)
+    bound = scaled / 1024 + 512 * math.sqrt(scaled) + (1 << (shift + 7)) + (1 << 13)
+    assert error <= bound, f"Parseval bound missed: error {error}, bound {bound:.0f}"
 
 
 def velocity(k):

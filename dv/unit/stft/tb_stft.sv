@@ -127,7 +127,7 @@ module tb_stft;
       info[CI_LIVE] = field[3][0];
       info[CI_MANUAL] = field[4][0];
       info[CI_VALID] = field[5][0];
-      info[CI_EXP_LSB+:5] = field[6][4:0];
+      info[CI_SCALE_LSB+:SCALE_W] = field[6][SCALE_W-1:0];
       info[CI_GAPS_LSB+:8] = field[7][7:0];
       info[CI_RANGE_LSB+:8] = field[8][7:0];
       info[CI_ANGLE_LSB+:4] = field[9][3:0];
