@@ -30,8 +30,8 @@ Cycle 0 is the cycle of ``col_done_valid``.
    * - 4
      - Energy codes
    * - 5
-     - Floor flag, zero flag and sh, with sh taken from the leading-one
-       position in the total code
+     - Floor flag, zero flag and sh, with sh and the zero flag taken from S0
+       itself
    * - 6
      - T = floor(S0 / 2^sh)
    * - 7
@@ -60,6 +60,12 @@ The figures were measured by ``make test-feat_large`` and
 S - 1 by one cycle. A read pass may start in the cycle after the previous
 one ends, and the release of the previous bank shares that cycle with the
 first read of the next, so back-to-back columns never wait.
+
+``brk_feat_code`` forms each energy code in two stages: the leading one of the
+sum, then the mantissa and the level p + g + 17 from the column scale g of
+``col_info``. A negative level leaves the mantissa alone as the code, so a
+zero code does not mean S0 = 0. The zero flag and sh are found from S0
+instead.
 
 Up to four column contexts are held. Each is written at cycle 7 and retired
 with its ``feat_valid``, so the read pass, the moments and the division of
@@ -137,7 +143,8 @@ fixed seed with ``dv/unit/feat/gen_feat.py``, whose model is written from the
 specification. The columns are tone-like, random, sparse, single-bin at
 v = -64, v = 63 and elsewhere, all-zero, faint (below the floor), near full
 scale and invalid, with generation changes and band edges that are empty,
-cover everything or sit on -64 and 63. The testbench writes each column in
+cover everything or sit on -64 and 63. Column scales of -30, 32 and values
+between give some codes a negative level. The testbench writes each column in
 bit-reversed bin order as the column engine does, serves the reads from a
 ``brk_ram_1r1w``, applies random backpressure and compares every feature set,
 centroid and stream beat bit for bit. Columns missing from the stream must

@@ -76,14 +76,57 @@ path, one sample a cycle.
      - RNE(., 15)
    * - Transform
      - ``brk_fft_sdf`` with LOG2_SIZE 7 and OUT_W 23, bit-reversed output
-   * - Power 1 to 5
-     - Squares from 12-bit halves, sums of equal weight, the low 24 bits with
-       the rounding decision at bit 14, the high bits, then the carry of the
-       rounding
+   * - Power 1
+     - Squares from 12-bit halves, and half an output step 2^(s-1) for the
+       column shift s
+   * - Power 2
+     - Sums of equal weight
+   * - Power 3
+     - The low 24 bits, with the half step added
+   * - Power 4
+     - The high bits, and the tie flag (the s dropped bits all zero)
+   * - Power 5
+     - Right shift by s, with bit 0 cleared after a tie
 
 Shifting c x 2^15 right by b gives both cases of the specification in one
 shifter: for b of 15 or less nothing is dropped, which is the exact left shift
 by -e, and above 15 the dropped bits are exactly those of RNE(c, e).
+
+The power stages round by adding half a step before the shift. A tie has then
+already rounded up, so an odd result is made even by clearing bit 0 instead of
+by a second carry. For s = 0 nothing is added and no tie is flagged.
+
+Input energy and column shift
+-----------------------------
+
+The windowed samples also feed the input energy E_in, alongside the transform
+input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Energy 1
+     - Squares of both 16-bit parts
+   * - Energy 2
+     - Sums of the low 16 bits and of the high 16 bits of the two squares
+   * - Energy 3
+     - Two accumulators over the column, 24 bits each
+   * - Energy 4
+     - floor(E_in / 2^16), from the high accumulator and the top of the low
+       one
+   * - Energy 5
+     - s, the bit length of bits 38 to 24 of E_in
+
+The shift of a column is ready 132 cycles after its first transform input,
+ahead of the transform's first output. The power stages take it with that
+output and keep it for the column's 128 bins, so the next column's shift can
+be found while the old one is still in use.
+
+The descriptor queue holds 2e in the scale field. When the last bin of a
+column is written, s is added, and ``col_info`` carries the column scale
+g = 2e + s as a signed 7-bit field.
 
 Column buffer
 -------------
@@ -109,6 +152,9 @@ Checks
   cycles, and ``read_done`` never falls inside a column;
 * the descriptor queue neither overflows nor underflows, and transform frames
   stay whole;
+* every column shift is found before the first transform output of its
+  column and taken before the next shift is found, E_in stays below 2^38, and
+  no column bin reaches 2^32;
 * no bank is written before it is released, a release always has a finished
   column, reads go to the oldest finished bank, and no read meets a write of
   the same address.
@@ -122,6 +168,10 @@ model is written from the specification and checked against a floating-point
 DFT. The testbench serves ring reads from a ``brk_ram_1r1w``, acts as the
 feature pass with a random delay before each column read, and compares every
 streamed bin, every read-back bin and every ``col_info`` field bit for bit.
-The cases include a zero maximum (e = -15), the largest maximum (e = 9), both
-sides of e = 0, partly filled rings with stale data below the fill count, and
-gap counts on both sides of the gap limit.
+The model also checks every column against the Parseval bound of the
+specification. The cases include a zero maximum (e = -15), the largest maximum
+(e = 9), both sides of e = 0, faint columns far below the slot maximum,
+columns whose samples sit under the taper of the window, a full-scale tone,
+partly filled rings with stale data below the fill count, and gap counts on
+both sides of the gap limit. With the default seed the shifts used lie between
+0 and 13, and the generator prints the shifts it used.
