@@ -191,9 +191,10 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
             c_re[:128 - s.fill] = 0
             c_im[:128 - s.fill] = 0
             e = stft.exponent(s.maxima)
-            column = stft.velocity_order(stft.column(c_re, c_im, e)[0])
+            power, shift, _ = stft.column(c_re, c_im, e)
+            column = stft.velocity_order(power)
             valid = int(entry.live and s.fill == 128)
-            f = feat.features(column, e, valid, params)
+            f = feat.features(column, 2 * e + shift, valid, params)
             if not valid:
                 continue
             s.history = [f["entry"]] + s.history[:15]
@@ -216,11 +217,10 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
         for body in scene.bodies:
             position = chest(body, seconds)
             centre, angle = range_bin(position), angle_bin(position, build.channels)
-            near = [(abs(entry.range_start + entry.span // 2 - centre) + abs(entry.angle - angle),
-                     i, entry.generation) for i, entry in enumerate(table)
+            near = {(i, entry.generation) for i, entry in enumerate(table)
                     if entry.live and abs(entry.range_start + entry.span // 2 - centre)
-                    <= params["gate_range"]]
-            tracks.setdefault(body.key, []).append(min(near)[1:] if near else None)
+                    <= params["gate_range"] and abs(entry.angle - angle) <= params["gate_angle"]}
+            tracks.setdefault(body.key, []).append(near)
 
         if h % 250 == 249:
             print(f"full-length: {build_name} {name}: hop {h + 1} of {hops}, "
@@ -230,13 +230,11 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
 
 
 def survived(history):
-    """A track survives when one slot generation follows the occupant from the first hop it is
-    followed to the end."""
-    followed = [entry for entry in history if entry is not None]
-    if not followed or history[-1] is None:
-        return False
-    first = history.index(followed[0])
-    return all(entry == followed[0] for entry in history[first:])
+    """A track survives when a slot generation that follows the occupant when it is first
+    followed still follows it at the end. A death in between would have advanced the
+    generation."""
+    followed = [near for near in history if near]
+    return bool(followed) and bool(followed[0] & history[-1])
 
 
 def main():
