@@ -59,10 +59,14 @@ After a simulation you check the columns against float64 with::
 The check reads ``act_ring.txt`` and ``act_columns.txt`` (and
 ``act_records.txt`` if present). It rebuilds each column's input from the
 ring, derives the fill count from the generation in the column headers, and
-compares the column with SciPy's periodic Hann window and a float64 DFT. It
-checks the following:
+compares the column with SciPy's periodic Hann window and a float64 DFT. The
+exponent e is recomputed from the largest ring sample of the column window,
+and the column shift is taken as s = g - 2e from the column scale g in the
+header. It checks the following:
 
-* the Parseval bound of the specification on every column,
+* the column scale g against 2e + s, with s recomputed from the windowed
+  input,
+* the Parseval bound of the specification on every column, with that shift,
 * every bin within 40 dB of the column peak within 0.25 dB, on columns whose
   ring is full,
 * the centroid and both envelopes within one bin of the float64 values, for
@@ -70,8 +74,8 @@ checks the following:
 
 Columns whose ring is only partly filled (the first seven hops of a
 generation) are held to the Parseval bound only. Their windowed input is
-small by construction, and bins 40 dB below such a peak sit at the rounding
-floor of P(k).
+small by construction, and bins 40 dB below such a peak can sit at the
+rounding floor of the windowed samples x(j).
 
 Self-tests
 ----------
@@ -88,9 +92,14 @@ Self-tests
      - F_M against a plain recursive implementation (exactly) and numpy.fft
        (within the rounding), the constant tables, ingest and lane separation
    * - ``parseval``
-     - The Parseval bound on 400 random columns over every exponent
+     - The column shift and the Parseval bound on 600 random columns over
+       every exponent and every reachable shift (0 to 13, because a
+       full-scale input gives E_in below 2^37), and the column scale 2e + s
+       against a float64 DFT
    * - ``energy``
-     - Energy codes of known values and their monotonicity in Q 2^(2e)
+     - Energy codes of known values, their monotonicity in Q 2^g (where
+       p + g + 17 is not negative) and their invariance when a factor of two
+       moves between Q and g
    * - ``event``
      - Every row of the event table
    * - ``release``
@@ -102,8 +111,9 @@ Self-tests
    * - ``tracker``
      - CA-CFAR peaks, detection angle, birth, following, holding and death
    * - ``end-to-end``
-     - Both builds on synthetic cases with manual slots, run time and the
-       accuracy check on the model's own columns
+     - Both builds on synthetic cases with manual slots, run time, the
+       accuracy check on the model's own columns and its failure on a column
+       scale off by one
 
 Modelling choices
 -----------------

@@ -63,7 +63,7 @@ def read_columns(path):
         header = beats[1]
         columns.append(dict(hop=beats[0], slot=header & 0xF, generation=(header >> 4) & 0xFF,
                             live=(header >> 12) & 1, valid=(header >> 13) & 1,
-                            e=signed(header >> 16, 5), gaps=header >> 24,
+                            scale=signed(header >> 16, 7), gaps=header >> 24,
                             power=np.array(beats[2:], dtype=np.int64), line=number))
     for run, column in zip(split_runs([(c["hop"], c["slot"]) for c in columns]), columns):
         column["run"] = run
@@ -118,7 +118,7 @@ def float_features(power):
 
 
 def check_column(column, fill, ring, hann, failures, records):
-    hop, slot, e = column["hop"], column["slot"], column["e"]
+    hop, slot, g = column["hop"], column["slot"], column["scale"]
     name = f"hop {hop} slot {slot}"
 
     # Column input from the ring
@@ -132,20 +132,33 @@ def check_column(column, fill, ring, hann, failures, records):
         c_re[j], c_im[j] = ring[key][0], ring[key][1]
     c = c_re + 1j * c_im
 
-    # Parseval bound on the windowed 16-bit input
-    _, (x_re, x_im) = stft.column(c_re, c_im, e)
+    # Recompute the exponent and the windowed input from the ring
+    largest = int(max(np.abs(c_re).max(), np.abs(c_im).max()))
+    e = stft.exponent([largest])
+    _, shift_in, (x_re, x_im) = stft.column(c_re, c_im, e)
     e_in = int((x_re * x_re + x_im * x_im).sum())
-    lhs = abs((1 << 14) * int(column["power"].sum()) - 128 * e_in)
-    bound = 128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + (1 << 21)
-    if lhs > bound:
-        failures.append(f"{name}: Parseval error {lhs} above the bound {bound:.0f}")
+    shift = g - 2 * e
+    if shift != shift_in:
+        failures.append(f"{name}: column scale {g}, the ring gives 2e + s = {2 * e + shift_in} "
+                        f"(e={e}, s={shift_in})")
+
+    # Check the Parseval bound with the column's own shift
+    if 0 <= shift <= 14:
+        lhs = abs((int(column["power"].sum()) << shift) - 128 * e_in)
+        bound = (128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + 2.0 ** (shift + 7)
+                 + (1 << 13))
+        if lhs > bound:
+            failures.append(f"{name}: Parseval error {lhs} above the bound {bound:.0f} (s={shift})")
+    else:
+        failures.append(f"{name}: column shift g - 2e = {shift} outside 0 to 14, "
+                        f"Parseval not checked")
 
     # Bins within 40 dB of the peak, on full columns only
     if fill < 128:
         return False
     spectrum = np.abs(sp_fft.fft(c * hann)) ** 2
     reference = spectrum[(-VELOCITIES) % 128]
-    measured = column["power"].astype(float) * 2.0 ** (2 * e + 14)
+    measured = column["power"].astype(float) * 2.0 ** g
     peak = reference.max()
     if peak == 0:
         if measured.max() != 0:
@@ -160,7 +173,7 @@ def check_column(column, fill, ring, hann, failures, records):
 
     # Centroid and envelopes
     centroid, env10, env90 = float_features(reference)
-    exact = feat.features(column["power"], e, True, dict(band0=(1, 0), band1=(1, 0), floor=0))
+    exact = feat.features(column["power"], g, True, dict(band0=(1, 0), band1=(1, 0), floor=0))
     if exact["total"] and column["power"].sum():
         for label, got, want in (("centroid", exact["c16"] / 16, centroid),
                                  ("10% envelope", exact["env10"], env10),

@@ -19,7 +19,7 @@ def fields(beats):
         live=(b0 >> 47) & 1, valid=(b0 >> 48) & 1, floor=(b0 >> 49) & 1, alarm=(b0 >> 50) & 1,
         cand=(b0 >> 51) & 1, late=(b0 >> 52) & 1, manual=(b0 >> 53) & 1, range=(b0 >> 56) & 0xFF,
         energy=b1 & 0xFFFF, band0=(b1 >> 16) & 0xFFFF, band1=(b1 >> 32) & 0xFFFF,
-        e=signed(b1 >> 48, 5), gaps=(b1 >> 56) & 0xFF,
+        scale=signed(b1 >> 48, 7), gaps=(b1 >> 56) & 0xFF,
         c16=signed(b2, 12), d16=(b2 >> 16) & 0xFFFF, env10=signed(b2 >> 32, 8),
         env90=signed(b2 >> 40, 8), swing=(b2 >> 48) & 0x7F, angle=signed(b2 >> 56, 4),
         span=(b2 >> 60) & 0xF, timer=b3 & 0xFFF, clip=(b3 >> 12) & 0xF)

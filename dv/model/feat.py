@@ -5,14 +5,14 @@ from common import rne
 VELOCITIES = range(-64, 64)
 
 
-def energy_code(q, e):
+def energy_code(q, g):
     q = int(q)
     if q == 0:
         return 0
     p = q.bit_length() - 1
     below = q - (1 << p)
     mant = below >> (p - 9) if p >= 9 else below << (9 - p)
-    return 512 * (p + 2 * e + 31) + mant
+    return 512 * max(0, p + g + 17) + mant
 
 
 def band_sum(power, band):
@@ -20,16 +20,16 @@ def band_sum(power, band):
     return sum(int(power[v + 64]) for v in VELOCITIES if low <= v <= high)
 
 
-def features(power, e, valid, params):
+def features(power, g, valid, params):
     """power: 128 values in velocity order. Returns the feature dict (history entry included)."""
     out = dict(total=0, band0=0, band1=0, below_floor=0, c16=0, d16=0, env10=0, env90=0,
                entry=0)
     if not valid:
         return out
     s0 = sum(int(p) for p in power)
-    out["total"] = energy_code(s0, e)
-    out["band0"] = energy_code(band_sum(power, params["band0"]), e)
-    out["band1"] = energy_code(band_sum(power, params["band1"]), e)
+    out["total"] = energy_code(s0, g)
+    out["band0"] = energy_code(band_sum(power, params["band0"]), g)
+    out["band1"] = energy_code(band_sum(power, params["band1"]), g)
     out["below_floor"] = int(out["total"] < params["floor"])
     if out["below_floor"] or s0 == 0:
         return out

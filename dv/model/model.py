@@ -239,10 +239,11 @@ class Run:
                 c_im[first:] = self.ring_im[i, window[first:]]
                 gaps = int(self.ring_gap[i, window[first:]].sum())
                 e = stft.exponent(s.maxima)
-                power_fft, _ = stft.column(c_re, c_im, e)
+                power_fft, shift, _ = stft.column(c_re, c_im, e)
                 power = stft.velocity_order(power_fft)
+                g = 2 * e + shift
                 valid = int(entry.live and s.fill == 128 and gaps <= params["gap_limit"])
-                f = feat.features(power, e, valid, params)
+                f = feat.features(power, g, valid, params)
                 alarm_entered = candidate_entered = 0
                 swing = 0
                 if valid:
@@ -259,11 +260,11 @@ class Run:
                 if candidate_entered:
                     self.status.irq(IRQ_CANDIDATE, release)
                 f["swing"] = swing
-                hop_records.append(self._record(h, i, entry, s, f, valid, e, gaps, clip,
+                hop_records.append(self._record(h, i, entry, s, f, valid, g, gaps, clip,
                                                 alarm_entered, candidate_entered))
                 if entry.live:
                     header = (i | entry.generation << 4 | entry.live << 12 | valid << 13
-                              | (e & 0x1F) << 16 | (gaps & 0xFF) << 24)
+                              | (g & 0x7F) << 16 | (gaps & 0xFF) << 24)
                     self.columns.append((h, [h & 0xFFFFFFFF, header] + [int(p) for p in power]))
             self.records.extend((h, beats) for beats in hop_records)
 
@@ -281,13 +282,13 @@ class Run:
             self.model.generations = [(g + 1) & 0xFF for g in self.model.generations]
         self.log(f"hop engine produced {len(self.records)} records and {len(self.columns)} columns")
 
-    def _record(self, h, i, entry, s, f, valid, e, gaps, clip, alarm_entered, candidate_entered):
+    def _record(self, h, i, entry, s, f, valid, g, gaps, clip, alarm_entered, candidate_entered):
         timer = s.timer if s.state == event.CANDIDATE else s.count if s.state == event.STILL_CHECK else 0
         beat0 = ((h & 0xFFFFFFFF) | i << 32 | entry.generation << 36 | s.state << 44
                  | entry.live << 47 | valid << 48 | f["below_floor"] << 49 | alarm_entered << 50
                  | candidate_entered << 51 | 0 << 52 | entry.manual << 53
                  | (entry.range_start & 0xFF) << 56)
-        beat1 = f["total"] | f["band0"] << 16 | f["band1"] << 32 | (e & 0x1F) << 48 | (gaps & 0xFF) << 56
+        beat1 = f["total"] | f["band0"] << 16 | f["band1"] << 32 | (g & 0x7F) << 48 | (gaps & 0xFF) << 56
         beat2 = ((f["c16"] & 0xFFF) | f["d16"] << 16 | (f["env10"] & 0xFF) << 32
                  | (f["env90"] & 0xFF) << 40 | f["swing"] << 48 | (entry.angle & 0xF) << 56
                  | (entry.span & 0xF) << 60)

@@ -28,7 +28,7 @@ def decode_record(words):
         candidate_entered=(beat0 >> 51) & 1, late=(beat0 >> 52) & 1,
         manual=(beat0 >> 53) & 1, range_start=(beat0 >> 56) & 0xFF,
         total=beat1 & 0xFFFF, band0=(beat1 >> 16) & 0xFFFF, band1=(beat1 >> 32) & 0xFFFF,
-        exponent=signed(beat1 >> 48, 5), gaps=(beat1 >> 56) & 0xFF,
+        scale=signed(beat1 >> 48, 7), gaps=(beat1 >> 56) & 0xFF,
         c16=signed(beat2, 12), d16=(beat2 >> 16) & 0xFFFF, env10=signed(beat2 >> 32, 8),
         env90=signed(beat2 >> 40, 8), swing=(beat2 >> 48) & 0x7F,
         angle=signed(beat2 >> 56, 4), span=(beat2 >> 60) & 0xF,

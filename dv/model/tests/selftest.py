@@ -91,33 +91,72 @@ def test_fft():
 
 def test_parseval():
     rng = np.random.default_rng(11)
-    step("Parseval bound on 400 random columns over every exponent")
+    step("Parseval bound on 600 random columns over every exponent and shift")
     worst = 0.0
-    for trial in range(400):
+    shifts = set()
+    for trial in range(600):
         e = int(rng.integers(-15, 10))
-        kind = trial % 4
+        kind = trial % 6
+        t = np.arange(128)
         if kind == 0:
             c = rng.integers(-(1 << 23), 1 << 23, (2, 128))
         elif kind == 1:
-            amp = 2.0 ** (14 + max(e, 0))
-            t = np.arange(128)
+            amp = 2.0 ** (rng.uniform(0, 15) + e)
             phase = 2 * np.pi * rng.uniform(-0.5, 0.5) * t
             c = np.stack([amp * np.cos(phase), amp * np.sin(phase)]).astype(np.int64)
         elif kind == 2:
             c = np.zeros((2, 128), dtype=np.int64)
             c[:, rng.integers(0, 128)] = rng.integers(-(1 << 20), 1 << 20, 2)
-        else:
+        elif kind == 3:
             c = rng.integers(-3, 4, (2, 128))
+        elif kind == 4:
+            # Put the energy under the taper of the window
+            amp = 2.0 ** (rng.uniform(4, 15) + e)
+            edge = np.minimum(t, 127 - t) < 12
+            c = np.stack([amp * edge * np.cos(0.7 * t), amp * edge * np.sin(0.7 * t)]).astype(np.int64)
+        else:
+            sign = rng.choice([-1, 1], (2, 128))
+            c = sign * (2 ** (15 + e) - int(rng.integers(0, 3)))
         limit = (1 << (15 + e)) - 1 if e > -15 else 0
         c = np.clip(c, -limit - 1, limit) if e <= 0 else np.clip(c, -(1 << 23), (1 << 23) - 1)
-        power, (x_re, x_im) = stft.column(c[0], c[1], e)
-        check(np.all(power >= 0) and np.all(power < (1 << 32)), f"trial {trial}: P outside 32 bits")
+        power, shift, (x_re, x_im) = stft.column(c[0], c[1], e)
+        shifts.add(shift)
         e_in = int((x_re * x_re + x_im * x_im).sum())
-        lhs = abs((1 << 14) * int(power.sum()) - 128 * e_in)
-        bound = 128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + (1 << 21)
+        check(shift == max(0, e_in.bit_length() - 24), f"trial {trial}: shift {shift} for E_in {e_in}")
+        check(0 <= shift <= 14 and -30 <= 2 * e + shift <= 32,
+              f"trial {trial}: shift {shift} or scale {2 * e + shift} out of range")
+        check(np.all(power >= 0) and np.all(power < (1 << 32)), f"trial {trial}: P outside 32 bits")
+        total = int(power.sum())
+        if shift:
+            check(total >= 1 << 29, f"trial {trial} (s={shift}): sum P {total} lost resolution")
+        lhs = abs((total << shift) - 128 * e_in)
+        bound = 128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + 2.0 ** (shift + 7) + (1 << 13)
         worst = max(worst, lhs / bound)
-        check(lhs <= bound, f"trial {trial} (e={e}): Parseval error {lhs} above {bound:.0f}")
+        check(lhs <= bound, f"trial {trial} (e={e}, s={shift}): Parseval error {lhs} above {bound:.0f}")
+    print(f"   shifts seen: {sorted(shifts)}")
     print(f"   largest error as a fraction of the bound: {worst:.3f}")
+    # A full-scale input gives E_in of about 2^36.6, so the shift never exceeds 13
+    check(shifts == set(range(14)), f"shifts {sorted(set(range(14)) - shifts)} never reached")
+    power, shift, _ = stft.column(np.full(128, -32768), np.full(128, -32768), 0)
+    check(shift == 13, f"full-scale column has shift {shift}")
+
+    step("column scale 2e + s against a float64 DFT, 200 random tones")
+    hann = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(128) / 128)
+    worst_db = 0.0
+    for trial in range(200):
+        level = rng.uniform(2, 23)
+        bin_offset = rng.uniform(-64, 64)
+        t = np.arange(128)
+        tone = 2.0 ** level * np.exp(2j * np.pi * bin_offset * t / 128)
+        c_re, c_im = np.round(tone.real).astype(np.int64), np.round(tone.imag).astype(np.int64)
+        e = stft.exponent([max(np.abs(c_re).max(), np.abs(c_im).max())])
+        power, shift, _ = stft.column(c_re, c_im, e)
+        reference = np.abs(np.fft.fft((c_re + 1j * c_im) * hann)) ** 2
+        peak = int(np.argmax(reference))
+        error = abs(10 * math.log10(power[peak] * 2.0 ** (2 * e + shift) / reference[peak]))
+        worst_db = max(worst_db, error)
+        check(error < 0.05, f"trial {trial} (e={e}, s={shift}): peak off by {error:.3f} dB")
+    print(f"   largest peak error: {worst_db:.4f} dB")
 
 
 # Energy codes
@@ -126,25 +165,36 @@ def test_energy():
     rng = random.Random(5)
     step("energy code of known values")
     check(feat.energy_code(0, 3) == 0, "zero energy")
-    check(feat.energy_code(1, -15) == 512 * 1, "Q=1 at e=-15")
-    check(feat.energy_code(0b1011, 0) == 512 * 34 + (0b011 << 6), "mantissa zero fill")
-    check(feat.energy_code((1 << 20) + 0x1FF * (1 << 11) + 5, 2) == 512 * 55 + 0x1FF, "truncated mantissa")
+    check(feat.energy_code(1, -16) == 512 * 1, "Q=1 at g=-16")
+    check(feat.energy_code(0b1011, 14) == 512 * 34 + (0b011 << 6), "mantissa zero fill")
+    check(feat.energy_code((1 << 20) + 0x1FF * (1 << 11) + 5, 18) == 512 * 55 + 0x1FF,
+          "truncated mantissa")
+    check(feat.energy_code(0b11, -20) == 1 << 8, "exponent term clamped at zero")
+    check(feat.energy_code((1 << 31) + 1, 32) == 512 * 80, "largest column scale")
 
-    step("codes never decrease with Q 2^(2e), 20000 random pairs")
+    step("codes never decrease with Q 2^g, 20000 random pairs")
     values = []
-    for _ in range(20000):
-        e = rng.randint(-15, 9)
+    while len(values) < 20000:
+        g = rng.randint(-30, 32)
         q = rng.choice([0, rng.randint(1, 1 << 10), rng.randint(1, 1 << 39)])
-        values.append((q * 4.0 ** e, q, e))
+        if q and q.bit_length() - 1 + g + 17 < 0:
+            continue
+        values.append((q * 2.0 ** g, q, g))
     values.sort()
-    codes = [feat.energy_code(q, e) for _, q, e in values]
+    codes = [feat.energy_code(q, g) for _, q, g in values]
     bad = sum(1 for a, b in zip(codes, codes[1:]) if b < a)
     check(bad == 0, f"{bad} decreasing steps")
     check(max(codes) < 65536, "code exceeds 16 bits")
 
-    step("codes of one Q grow by 1024 per exponent step")
+    step("codes of one Q grow by 512 per scale step")
     for q in (1, 1000, 123456789):
-        check(feat.energy_code(q, 1) - feat.energy_code(q, 0) == 1024, f"Q={q}")
+        check(feat.energy_code(q, 1) - feat.energy_code(q, 0) == 512, f"Q={q}")
+
+    step("moving a factor of two between Q and g keeps the code")
+    for _ in range(2000):
+        q = rng.randint(1, 1 << 38)
+        g = rng.randint(-12, 32)
+        check(feat.energy_code(q, g) == feat.energy_code(2 * q, g - 1), f"Q={q} g={g}")
 
 
 # Event table
@@ -490,6 +540,14 @@ def test_end_to_end():
             (folder / f"act_{name}.txt").write_text((folder / f"exp_{name}.txt").read_text())
         step(f"{build} build: accuracy check on the model's own columns")
         check(check_accuracy.main_for(folder) == 0, f"{build}: accuracy check failed")
+
+        step(f"{build} build: accuracy check on a column whose scale is off by one")
+        words = columns[-1].split()
+        header = int(words[1], 16)
+        scale = signed(header >> 16, 7) + 1
+        words[1] = f"{(header & ~(0x7F << 16)) | (scale & 0x7F) << 16:08x}"
+        (folder / "act_columns.txt").write_text("\n".join(columns[:-1] + [" ".join(words)]) + "\n")
+        check(check_accuracy.main_for(folder) == 1, f"{build}: a wrong column scale passed")
         last = [int(w, 16) for w in columns[-1].split()]
         power = np.array(last[2:])
         check(int(np.argmax(power)) - 64 == -5, f"{build}: peak at v={int(np.argmax(power)) - 64}")
