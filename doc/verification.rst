@@ -422,6 +422,6 @@ Run it with ``make model-full-length`` or, for one case,
 ``python3 dv/model/full_length.py --build small --scenario crossing``. It is
 not part of ``make test`` because it takes far longer than two minutes. On
 a shared eight-core machine the small-build fall took 274 s and the crossing
-53 to 114 s, the large-build crossing took 349 s and a large-build fall about
-30 minutes (the command of ``make model-full-length``, one build and scenario
+53 to 114 s, the large-build crossing took 349 s and a large-build fall
+731 s (the command of ``make model-full-length``, one build and scenario
 at a time).
