@@ -68,7 +68,7 @@ Detector and association
      - Reads the C channel vectors of each kept peak, then forms the four real
        sums of every beam one channel a cycle and the exact D(a) through
        ``brk_track_square``
-     - C per peak for the reads, C x C per peak and 25 for the beams
+     - C per peak for the reads, C x C per peak and 35 for the beams
    * - ``brk_track_assoc``
      - Tests one slot and detection pair a cycle, settles shared detections
        slot by slot, then lets the unowned detections claim free slots

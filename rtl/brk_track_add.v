@@ -1,7 +1,8 @@
 // Bracken-RSP pipelined wide adder
 
 module brk_track_add #(
-    parameter WIDTH = 56
+    parameter WIDTH = 56,
+    parameter CHUNK = 24
 ) (
     input  wire             clk,
     input  wire [WIDTH-1:0] a,
@@ -10,7 +11,6 @@ module brk_track_add #(
     output wire [  WIDTH:0] sum
 );
 
-  localparam CHUNK = 24;
   localparam STAGES = (WIDTH + CHUNK - 1) / CHUNK;
 
   // Stage k adds chunk k and passes the operands' upper chunks on

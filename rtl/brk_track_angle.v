@@ -23,14 +23,16 @@ module brk_track_angle #(
   localparam INDEX_W = DET_W + CH_W;
   localparam PART_W = 24;
   localparam COEF_W = 16;
-  localparam PROD_W = PART_W + COEF_W;
   localparam ACC_W = 48;
   localparam HALF_W = ACC_W / 2;
   localparam POWER_W = 96;
   localparam FIELD_ANGLE_W = 4;
-  localparam SQUARE_LAT = 11;
-  localparam SUM_LAT = 2;
-  localparam POWER_LAT = 4;
+  localparam ADD_CHUNK = 16;
+  localparam SQUARE_LAT = 17;
+  localparam SUM_LAT = 3;
+  localparam POWER_LAT = 6;
+  localparam Y_HALF_W = PART_W / 2;
+  localparam PIECE_PROD_W = Y_HALF_W + COEF_W;
   localparam [CH_W-1:0] LAST_CH = {CH_W{1'b1}};
   localparam [CH_W-1:0] ANGLE_FLIP = {1'b1, {(CH_W - 1) {1'b0}}};
 
@@ -150,26 +152,78 @@ module brk_track_angle #(
     mul_y_reg <= vectors_reg[{step_det_reg, step_ch_reg}*48+:48];
   end
 
-  // Real products of the complex multiply
+  // Real products of the complex multiply, each from two 12-bit halves of y
+  reg                      part_valid_reg;
+  reg [         TAG_W-1:0] part_tag_reg;
+  reg [4*PIECE_PROD_W-1:0] part_low_reg;
+  reg [4*PIECE_PROD_W-1:0] part_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) part_valid_reg <= 1'b0;
+    else part_valid_reg <= mul_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    part_tag_reg <= mul_tag_reg;
+  end
+
+  // Products in the order rr, ii, ri, ir
+  wire [4*PART_W-1:0] y_terms = {
+    mul_y_reg[2*PART_W-1:PART_W],
+    mul_y_reg[PART_W-1:0],
+    mul_y_reg[2*PART_W-1:PART_W],
+    mul_y_reg[PART_W-1:0]
+  };
+  wire [4*COEF_W-1:0] a_terms = {
+    weight[COEF_W-1:0], weight[2*COEF_W-1:COEF_W], weight[2*COEF_W-1:COEF_W], weight[COEF_W-1:0]
+  };
+
   reg prod_valid_reg;
   reg [TAG_W-1:0] prod_tag_reg;
-  reg [4*PROD_W-1:0] prod_reg;
-  wire signed [PROD_W-1:0] yr = $signed({{COEF_W{mul_y_reg[PART_W-1]}}, mul_y_reg[PART_W-1:0]});
-  wire signed [PROD_W-1:0] yi = $signed(
-      {{COEF_W{mul_y_reg[2*PART_W-1]}}, mul_y_reg[2*PART_W-1:PART_W]}
-  );
-  wire signed [PROD_W-1:0] ar = $signed({{PART_W{weight[COEF_W-1]}}, weight[COEF_W-1:0]});
-  wire signed [PROD_W-1:0] ai = $signed({{PART_W{weight[2*COEF_W-1]}}, weight[2*COEF_W-1:COEF_W]});
+  reg [4*HALF_W-1:0] term_low_reg;
+  reg [4-1:0] term_carry_reg;
+  reg [4*(PIECE_PROD_W-Y_HALF_W)-1:0] part_high_top_reg;
+  reg [4*(PIECE_PROD_W-HALF_W)-1:0] part_low_top_reg;
 
   always @(posedge clk) begin
     if (!rst_n) prod_valid_reg <= 1'b0;
-    else prod_valid_reg <= mul_valid_reg;
+    else prod_valid_reg <= part_valid_reg;
   end
 
   always @(posedge clk) begin
-    prod_tag_reg <= mul_tag_reg;
-    prod_reg <= {$unsigned(yi * ar), $unsigned(yr * ai), $unsigned(yi * ai), $unsigned(yr * ar)};
+    prod_tag_reg <= part_tag_reg;
   end
+
+  genvar product;
+  generate
+    for (product = 0; product < 4; product = product + 1) begin : g_product
+      wire signed [PART_W-1:0] y = $signed(y_terms[product*PART_W+:PART_W]);
+      wire signed [COEF_W-1:0] a = $signed(a_terms[product*COEF_W+:COEF_W]);
+      wire signed [Y_HALF_W:0] y_low = $signed({1'b0, y[Y_HALF_W-1:0]});
+      wire signed [Y_HALF_W-1:0] y_high = y[PART_W-1:Y_HALF_W];
+      wire signed [PIECE_PROD_W-1:0] low_full = y_low * a;
+      wire signed [PIECE_PROD_W-1:0] high_full = y_high * a;
+      wire [PIECE_PROD_W-1:0] low = part_low_reg[product*PIECE_PROD_W+:PIECE_PROD_W];
+      wire [PIECE_PROD_W-1:0] high = part_high_reg[product*PIECE_PROD_W+:PIECE_PROD_W];
+      wire [Y_HALF_W:0] middle = {1'b0, low[HALF_W-1:Y_HALF_W]} + {1'b0, high[Y_HALF_W-1:0]};
+
+      // Multiply a by both halves of y
+      always @(posedge clk) begin
+        part_low_reg[product*PIECE_PROD_W+:PIECE_PROD_W]  <= $unsigned(low_full);
+        part_high_reg[product*PIECE_PROD_W+:PIECE_PROD_W] <= $unsigned(high_full);
+      end
+
+      // Add the halves over the low 24 bits and keep the upper parts apart
+      always @(posedge clk) begin
+        term_low_reg[product*HALF_W+:HALF_W] <= {middle[Y_HALF_W-1:0], low[Y_HALF_W-1:0]};
+        term_carry_reg[product] <= middle[Y_HALF_W];
+        part_high_top_reg[product*(PIECE_PROD_W-Y_HALF_W)+:PIECE_PROD_W-Y_HALF_W] <=
+            high[PIECE_PROD_W-1:Y_HALF_W];
+        part_low_top_reg[product*(PIECE_PROD_W-HALF_W)+:PIECE_PROD_W-HALF_W] <=
+            low[PIECE_PROD_W-1:HALF_W];
+      end
+    end
+  endgenerate
 
   // Four sums over the channels, 24 bits a cycle with the carry registered
   localparam T_FIRST = TAG_W - 1;
@@ -185,24 +239,33 @@ module brk_track_angle #(
   reg [   TAG_W-1:0] acc_tag_d_reg;
   reg [4*HALF_W-1:0] acc_low_d_reg;
 
-  genvar product;
+  // The first channel of an angle loads its term instead of the sum, so the
+  // wide select sits after the adder and its fan-out runs beside the carry.
   generate
     for (product = 0; product < 4; product = product + 1) begin : g_acc
-      wire [PROD_W-1:0] term = prod_reg[product*PROD_W+:PROD_W];
-      wire [ACC_W-1:0] term_ext = {{(ACC_W - PROD_W) {term[PROD_W-1]}}, term};
-      wire [  HALF_W:0] low_sum = {1'b0, prod_tag_reg[T_FIRST] ? {HALF_W{1'b0}} :
-          acc_low_reg[product*HALF_W+:HALF_W]} + {1'b0, term_ext[HALF_W-1:0]};
-      wire [HALF_W-1:0] high_sum = (acc_first_reg ? {HALF_W{1'b0}} :
-          acc_high_reg[product*HALF_W+:HALF_W]) + term_high_reg[product*HALF_W+:HALF_W] +
+      localparam HIGH_TOP_W = PIECE_PROD_W - Y_HALF_W;
+      localparam LOW_TOP_W = PIECE_PROD_W - HALF_W;
+
+      wire [HALF_W-1:0] term_low = term_low_reg[product*HALF_W+:HALF_W];
+      wire [HIGH_TOP_W-1:0] high_top = part_high_top_reg[product*HIGH_TOP_W+:HIGH_TOP_W];
+      wire [LOW_TOP_W-1:0] low_top = part_low_top_reg[product*LOW_TOP_W+:LOW_TOP_W];
+      wire [HIGH_TOP_W-1:0] term_top = high_top + {{(HIGH_TOP_W - LOW_TOP_W) {low_top[LOW_TOP_W-1]}}, low_top} +
+          {{(HIGH_TOP_W - 1) {1'b0}}, term_carry_reg[product]};
+      wire [HALF_W:0] low_sum = {1'b0, acc_low_reg[product*HALF_W+:HALF_W]} + {1'b0, term_low};
+      wire [HALF_W-1:0] term_high = term_high_reg[product*HALF_W+:HALF_W];
+      wire [HALF_W-1:0] high_sum = acc_high_reg[product*HALF_W+:HALF_W] + term_high +
           {{(HALF_W - 1) {1'b0}}, acc_carry_reg[product]};
 
       always @(posedge clk) begin
         if (prod_valid_reg) begin
-          acc_low_reg[product*HALF_W+:HALF_W]   <= low_sum[HALF_W-1:0];
-          acc_carry_reg[product]                <= low_sum[HALF_W];
-          term_high_reg[product*HALF_W+:HALF_W] <= term_ext[ACC_W-1:HALF_W];
+          acc_low_reg[product*HALF_W+:HALF_W] <= prod_tag_reg[T_FIRST] ? term_low : low_sum[HALF_W-1:0];
+          acc_carry_reg[product] <= ~prod_tag_reg[T_FIRST] & low_sum[HALF_W];
+          term_high_reg[product*HALF_W+:HALF_W] <= {
+            {(HALF_W - HIGH_TOP_W) {term_top[HIGH_TOP_W-1]}}, term_top
+          };
         end
-        if (acc_done_reg[0]) acc_high_reg[product*HALF_W+:HALF_W] <= high_sum;
+        if (acc_done_reg[0])
+          acc_high_reg[product*HALF_W+:HALF_W] <= acc_first_reg ? term_high : high_sum;
       end
     end
   endgenerate
@@ -239,7 +302,8 @@ module brk_track_angle #(
   wire [ACC_W:0] beam_im;
 
   brk_track_add #(
-      .WIDTH(ACC_W)
+      .WIDTH(ACC_W),
+      .CHUNK(ADD_CHUNK)
   ) u_beam_re (
       .clk     (clk),
       .a       (sums[0+:ACC_W]),
@@ -249,7 +313,8 @@ module brk_track_angle #(
   );
 
   brk_track_add #(
-      .WIDTH(ACC_W)
+      .WIDTH(ACC_W),
+      .CHUNK(ADD_CHUNK)
   ) u_beam_im (
       .clk     (clk),
       .a       (sums[2*ACC_W+:ACC_W]),
@@ -276,7 +341,8 @@ module brk_track_angle #(
   );
 
   brk_track_add #(
-      .WIDTH(POWER_W)
+      .WIDTH(POWER_W),
+      .CHUNK(ADD_CHUNK)
   ) u_beam_power (
       .clk     (clk),
       .a       (square_re),
@@ -376,6 +442,6 @@ module brk_track_angle #(
   assign done = done_reg;
   assign det_angle = angle_reg;
   assign busy      = reading_reg | (|return_valid_reg) | computing_reg | mul_valid_reg |
-      prod_valid_reg | (|acc_done_reg) | (|power_valid_reg) | cmp_valid_reg | done_reg;
+      part_valid_reg | prod_valid_reg | (|acc_done_reg) | (|power_valid_reg) | cmp_valid_reg | done_reg;
 
 endmodule

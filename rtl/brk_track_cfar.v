@@ -233,8 +233,6 @@ module brk_track_cfar #(
   reg [TOP_W-1:0] delta_top_reg;
   reg [TOP_W-1:0] delta_top_d_reg;
   reg [CHUNK-1:0] sum_low_d_reg;
-  reg [CHUNK-1:0] sum_low_dd_reg;
-  reg [CHUNK-1:0] sum_mid_d_reg;
   wire [CHUNK:0] low_next = {1'b0, sum_low_reg} + {1'b0, delta[CHUNK-1:0]};
   wire [   CHUNK:0] mid_next = {1'b0, sum_mid_reg} + {1'b0, delta_mid_reg} +
       {{CHUNK{1'b0}}, carry_low_reg};
@@ -265,12 +263,9 @@ module brk_track_cfar #(
       delta_top_reg   <= delta[SUM_W-1:2*CHUNK];
       delta_top_d_reg <= delta_top_reg;
     end
-    sum_low_d_reg  <= sum_low_reg;
-    sum_low_dd_reg <= sum_low_d_reg;
-    sum_mid_d_reg  <= sum_mid_reg;
+    sum_low_d_reg <= sum_low_reg;
   end
 
-  wire [SUM_W-1:0] window_sum = {sum_top_reg, sum_mid_d_reg, sum_low_dd_reg};
 
   // Side band of the evaluated bin, delayed to the window sum
   localparam SUM_LAT = 9;
@@ -287,28 +282,47 @@ module brk_track_cfar #(
     for (index = 1; index < SUM_LAT; index = index + 1) side_reg[index] <= side_reg[index-1];
   end
 
-  wire [ SIDE_W-1:0] side_sum = side_reg[SUM_LAT-1];
-  wire [POWER_W-1:0] sum_centre = side_sum[POWER_W-1:0];
-  wire [COUNT_W-1:0] sum_count = side_sum[POWER_W+:COUNT_W];
+  wire [SIDE_W-1:0] side_sum = side_reg[SUM_LAT-1];
 
-  // Products 16 n P(r) and SCALE Z from pieces
-  reg  [       28:0] x_low_reg;
-  reg  [       28:0] x_mid_reg;
-  reg  [       12:0] x_top_reg;
-  reg  [       31:0] y_low_reg;
-  reg  [       31:0] y_mid_reg;
-  reg  [       21:0] y_top_reg;
-  reg  [ SIDE_W-1:0] side_prod_reg;
-  wire [ PROD_X_W:0] product_x;
-  wire [ PROD_Y_W:0] product_y;
+  // Products 16 n P(r) and SCALE Z from pieces. The 24-bit pieces are
+  // multiplied in 12-bit halves a cycle early, from the registers that the
+  // window sum and the side band are delayed from, so the latency stays.
+  localparam HALF_CHUNK = CHUNK / 2;
 
+  wire    [POWER_W-1:0] early_centre = side_reg[SUM_LAT-2][POWER_W-1:0];
+  wire    [COUNT_W-1:0] early_count = side_reg[SUM_LAT-2][POWER_W+:COUNT_W];
+  wire    [2*CHUNK-1:0] early_window = {sum_mid_reg, sum_low_d_reg};
+  reg     [       16:0] x_half_reg                                          [0:3];
+  reg     [       19:0] y_half_reg                                          [0:3];
+  reg     [       12:0] x_top_early_reg;
+  reg     [       28:0] x_low_reg;
+  reg     [       28:0] x_mid_reg;
+  reg     [       12:0] x_top_reg;
+  reg     [       31:0] y_low_reg;
+  reg     [       31:0] y_mid_reg;
+  reg     [       21:0] y_top_reg;
+  reg     [ SIDE_W-1:0] side_prod_reg;
+  wire    [ PROD_X_W:0] product_x;
+  wire    [ PROD_Y_W:0] product_y;
+  integer               half;
+
+  // Multiply the halves
   always @(posedge clk) begin
-    x_low_reg     <= {24'd0, sum_count} * {5'd0, sum_centre[CHUNK-1:0]};
-    x_mid_reg     <= {24'd0, sum_count} * {5'd0, sum_centre[2*CHUNK-1:CHUNK]};
-    x_top_reg     <= {8'd0, sum_count} * {5'd0, sum_centre[POWER_W-1:2*CHUNK]};
-    y_low_reg     <= {24'd0, scale_reg} * {8'd0, window_sum[CHUNK-1:0]};
-    y_mid_reg     <= {24'd0, scale_reg} * {8'd0, window_sum[2*CHUNK-1:CHUNK]};
-    y_top_reg     <= {14'd0, scale_reg} * {8'd0, window_sum[SUM_W-1:2*CHUNK]};
+    for (half = 0; half < 4; half = half + 1) begin
+      x_half_reg[half] <= {12'd0, early_count} * {5'd0, early_centre[half*HALF_CHUNK+:HALF_CHUNK]};
+      y_half_reg[half] <= {12'd0, scale_reg} * {8'd0, early_window[half*HALF_CHUNK+:HALF_CHUNK]};
+    end
+    x_top_early_reg <= {8'd0, early_count} * {5'd0, early_centre[POWER_W-1:2*CHUNK]};
+  end
+
+  // Join the halves
+  always @(posedge clk) begin
+    x_low_reg     <= {x_half_reg[1], 12'd0} + {12'd0, x_half_reg[0]};
+    x_mid_reg     <= {x_half_reg[3], 12'd0} + {12'd0, x_half_reg[2]};
+    x_top_reg     <= x_top_early_reg;
+    y_low_reg     <= {y_half_reg[1], 12'd0} + {12'd0, y_half_reg[0]};
+    y_mid_reg     <= {y_half_reg[3], 12'd0} + {12'd0, y_half_reg[2]};
+    y_top_reg     <= {14'd0, scale_reg} * {8'd0, sum_top_reg};
     side_prod_reg <= side_sum;
   end
 
