@@ -52,13 +52,15 @@ The datapath runs every cycle. Each stage times its own frame tags
 without a following frame, and frames can follow back to back or with any
 gap. The flop delay lines shift only while a frame is inside the stage.
 
-The twiddle multiplier takes three cycles. Its table address is formed from
+The twiddle multiplier takes five cycles. Its table address is formed from
 the tag one cycle ahead, so the table lookup overlaps the butterfly's output
 register. Each data part is cut into three pieces of at most 8 bits, and
-each piece is multiplied by a 16-bit twiddle part in the first cycle. The
-second cycle adds the six partial products of an output part in a low field
-of 14 bits and a high field of the data width, and the third adds the low
-carries and the rounding to the high field. No adder is wider than 24 bits.
+each piece is multiplied by both bytes of a 16-bit twiddle part in the first
+cycle. The second cycle joins the two byte products of each piece. The third
+sums the three pieces of each of the four real products in a low field of
+14 bits and a high field of the data width, the fourth subtracts and adds
+the products of each output part, and the fifth adds the low carries and the
+rounding to the high field. No adder is wider than 24 bits.
 
 Ports
 ~~~~~
@@ -107,7 +109,7 @@ Latency
 The first output of a frame leaves a fixed number of cycles after the
 frame's first input:
 
-  L = M + log2 M + H + 3 T
+  L = M + log2 M + H + 5 T
 
 where H is 1 when the last stage halves (M = 512) and 0 otherwise, and T is
 the number of twiddle steps, (log2 M - 1) / 2 rounded down. The M - 1 cycles
@@ -120,13 +122,13 @@ of the delay lines are included.
      - L in cycles
      - Measured by
    * - 512
-     - 534
+     - 542
      - ``make test-fft_sdf_512``
    * - 256
-     - 273
+     - 279
      - ``make test-fft_sdf_256``
    * - 128
-     - 144
+     - 150
      - ``make test-fft_sdf_128``
 
 Range FFT

@@ -33,17 +33,17 @@ fetched two cycles ahead, so slots follow each other without a gap.
      - 1,028
      - 260
    * - First bin of slot s on ``col_bin_*``
-     - 160 + 128 s
+     - 166 + 128 s
      -
      -
    * - ``col_done_valid`` of slot s
-     - 288 + 128 s
-     - 288 to 1,184
-     - 288 to 416
+     - 294 + 128 s
+     - 294 to 1,190
+     - 294 to 422
 
 The figures were measured by ``make test-stft_large`` and
 ``make test-stft_small``. They include the fixed latency of ``brk_fft_sdf``
-(144 cycles from the first input point to the first output point), so they
+(150 cycles from the first input point to the first output point), so they
 move with it.
 
 A new hop is accepted from the cycle of ``read_done`` on. Columns of the new

@@ -20,7 +20,7 @@ module brk_fft_checker #(
 
   localparam int SIZE = 1 << LOG2_SIZE;
   localparam int SCALE = IN_W + LOG2_SIZE - OUT_W;
-  localparam int LATENCY = SIZE + LOG2_SIZE + SCALE + 3 * ((LOG2_SIZE - 1) / 2);
+  localparam int LATENCY = SIZE + LOG2_SIZE + SCALE + 5 * ((LOG2_SIZE - 1) / 2);
 
   // Count the points of open frames
   int in_count;

@@ -26,7 +26,7 @@ module brk_rfft_checker #(
   localparam int N = SAMPLES_PER_RAMP;
   localparam int LOG2_N = $clog2(N);
   localparam int SCALE = LOG2_N == 9 ? 1 : 0;
-  localparam int FFT_LATENCY = N + LOG2_N + SCALE + 3 * ((LOG2_N - 1) / 2);
+  localparam int FFT_LATENCY = N + LOG2_N + SCALE + 5 * ((LOG2_N - 1) / 2);
   localparam int LATENCY = FFT_LATENCY + N + 2;
 
   // Count the stream positions

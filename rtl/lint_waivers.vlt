@@ -38,3 +38,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'total_shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_moments.v" -match "*'shifted'*"
 // The mantissa is the nine bits below the leading one, the low bits of the shift
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_code.v" -match "*'normal'*"
+
+// The twiddle's top piece keeps only the product bits below the full width,
+// so the upper bits of its high-byte products are dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_fft_twiddle.v" -match "*_high_reg'*"

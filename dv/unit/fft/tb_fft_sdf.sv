@@ -16,7 +16,7 @@ module tb_fft_sdf;
   localparam SIZE = 1 << LOG2_SIZE;
   localparam IN_W = 16;
   localparam SCALE = IN_W + LOG2_SIZE - OUT_W;
-  localparam LATENCY = SIZE + LOG2_SIZE + SCALE + 3 * ((LOG2_SIZE - 1) / 2);
+  localparam LATENCY = SIZE + LOG2_SIZE + SCALE + 5 * ((LOG2_SIZE - 1) / 2);
   localparam MAX_GAP = 2 * SIZE;
   localparam CYCLE_BUDGET = FRAMES * (SIZE + MAX_GAP) + LATENCY + 2000;
 

@@ -15,7 +15,7 @@ module tb_rfft;
   localparam BINS = N / 2;
   localparam CHIRPS = `RFFT_CHIRPS;
   localparam SCALE = LOG2_N == 9 ? 1 : 0;
-  localparam FFT_LATENCY = N + LOG2_N + SCALE + 3 * ((LOG2_N - 1) / 2);
+  localparam FFT_LATENCY = N + LOG2_N + SCALE + 5 * ((LOG2_N - 1) / 2);
   localparam LATENCY = FFT_LATENCY + N + 2;
   localparam MAX_GAP = 4 * N;
   localparam CYCLE_BUDGET = CHIRPS * (2 * N + MAX_GAP) + LATENCY + 2000;
