@@ -91,13 +91,13 @@ A chirp that waits keeps its bank and holds back every later descriptor.
    * - ``desc_valid``, first bank read
      - t0 + 3
    * - ``rd_valid`` with ``rd_first`` (point 0 of frame 0)
-     - t0 + 8
+     - t0 + 9
    * - ``rd_last``
-     - t0 + 7 + 2N
+     - t0 + 8 + 2N
 
-The read-out start delay is therefore 8 cycles for a chirp that is admitted
+The read-out start delay is therefore 9 cycles for a chirp that is admitted
 at once, in both builds. A chirp admitted at cycle a starts its read-out at
-a + 6. The 2N points follow without a break, and the bank is free again in
+a + 7. The 2N points follow without a break, and the bank is free again in
 the cycle after its last read.
 
 When the queue and the records waiting to enter it reach eight entries, no

@@ -32,7 +32,9 @@ module brk_ingest_readout #(
   localparam DIFF_W = ADC_W + 1;
   localparam PROD_W = DIFF_W + WIN_W + 1;
   localparam WIN_SHIFT = 12;
-  localparam STAGES = 5;
+  localparam STAGES = 6;
+  localparam BYTE_W = 8;
+  localparam PART_W = DIFF_W + BYTE_W + 1;
 
   reg active_reg;
   reg bank_reg;
@@ -48,6 +50,10 @@ module brk_ingest_readout #(
   reg [LOG2_N-1:0] index_d2_reg;
   reg signed [DIFF_W-1:0] diff_re_reg;
   reg signed [DIFF_W-1:0] diff_im_reg;
+  reg signed [PART_W-1:0] part_low_re_reg;
+  reg signed [PART_W-1:0] part_low_im_reg;
+  reg signed [PART_W-1:0] part_high_re_reg;
+  reg signed [PART_W-1:0] part_high_im_reg;
   reg signed [PROD_W-1:0] prod_re_reg;
   reg signed [PROD_W-1:0] prod_im_reg;
   reg signed [WIN_W-1:0] x_re_reg;
@@ -157,13 +163,36 @@ module brk_ingest_readout #(
     end
   end
 
-  // Apply the window, stage 3
-  wire signed [WIN_W:0] window_signed = $signed({1'b0, window_value});
-  wire signed [WIN_W:0] diff_re_ext = $signed(
-      {{(WIN_W + 1 - DIFF_W) {diff_re_reg[DIFF_W-1]}}, diff_re_reg}
+  // Multiply by each byte of the window, stage 3
+  wire signed [BYTE_W:0] window_low = $signed({1'b0, window_value[BYTE_W-1:0]});
+  wire signed [BYTE_W:0] window_high = $signed({1'b0, window_value[WIN_W-1:BYTE_W]});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      part_low_re_reg  <= {PART_W{1'b0}};
+      part_low_im_reg  <= {PART_W{1'b0}};
+      part_high_re_reg <= {PART_W{1'b0}};
+      part_high_im_reg <= {PART_W{1'b0}};
+    end else begin
+      part_low_re_reg  <= diff_re_reg * window_low;
+      part_low_im_reg  <= diff_im_reg * window_low;
+      part_high_re_reg <= diff_re_reg * window_high;
+      part_high_im_reg <= diff_im_reg * window_high;
+    end
+  end
+
+  // Join the byte products, stage 4
+  wire signed [PROD_W-1:0] low_re_ext = $signed(
+      {{(PROD_W - PART_W) {part_low_re_reg[PART_W-1]}}, part_low_re_reg}
   );
-  wire signed [WIN_W:0] diff_im_ext = $signed(
-      {{(WIN_W + 1 - DIFF_W) {diff_im_reg[DIFF_W-1]}}, diff_im_reg}
+  wire signed [PROD_W-1:0] low_im_ext = $signed(
+      {{(PROD_W - PART_W) {part_low_im_reg[PART_W-1]}}, part_low_im_reg}
+  );
+  wire signed [PROD_W-1:0] high_re_shifted = $signed(
+      {part_high_re_reg[PROD_W-BYTE_W-1:0], {BYTE_W{1'b0}}}
+  );
+  wire signed [PROD_W-1:0] high_im_shifted = $signed(
+      {part_high_im_reg[PROD_W-BYTE_W-1:0], {BYTE_W{1'b0}}}
   );
 
   always @(posedge clk) begin
@@ -171,12 +200,12 @@ module brk_ingest_readout #(
       prod_re_reg <= {PROD_W{1'b0}};
       prod_im_reg <= {PROD_W{1'b0}};
     end else begin
-      prod_re_reg <= diff_re_ext * window_signed;
-      prod_im_reg <= diff_im_ext * window_signed;
+      prod_re_reg <= low_re_ext + high_re_shifted;
+      prod_im_reg <= low_im_ext + high_im_shifted;
     end
   end
 
-  // Round to 16 bits, stage 4
+  // Round to 16 bits, stage 5
   wire signed [PROD_W-WIN_SHIFT-1:0] floor_re = $signed(prod_re_reg[PROD_W-1:WIN_SHIFT]);
   wire signed [PROD_W-WIN_SHIFT-1:0] floor_im = $signed(prod_im_reg[PROD_W-1:WIN_SHIFT]);
   wire round_re = prod_re_reg[WIN_SHIFT-1] &

@@ -15,7 +15,7 @@ module tb_ingest #(
   localparam int R = RAMPS_PER_HOP;
   localparam int SP = 2 * N + 128;
   localparam int TOL = 16;
-  localparam int READOUT_DELAY = 8;
+  localparam int READOUT_DELAY = 9;
   localparam int RELEASE_DELAY = 20;
   localparam longint CYCLE_BUDGET = 1_000_000;
 
