@@ -36,10 +36,10 @@ the same schedule, so back-to-back chirps need no gap between them.
      - High 17 bits of the new background; ``chirp_done`` for the last point
    * - 7
      - Background write
-   * - 9
+   * - 10
      - Hop-power read for the pair (skipped for frame 0 of a hop's first
        complete chirp)
-   * - 14
+   * - 15
      - Hop-power write and ``obs_hp`` strobe
 
 The last channel-vector write of a chirp comes 5 cycles after its last
@@ -61,7 +61,8 @@ No carry chain is longer than 24 bits:
   used.
 * The 34-bit background sum is split into two 17-bit halves over two cycles.
 * Each |y|^2 is built from 12-bit halves a and b of the magnitude, as
-  a^2 2^24 + ab 2^13 + b^2, with 12 x 12 multipliers.
+  a^2 2^24 + ab 2^13 + b^2. Each 12 x 12 product takes two cycles, as two
+  12 x 6 products that are added in the second.
 * The lane-pair sum and the 56-bit hop sum are added 24 bits a cycle, low
   word first.
 
@@ -81,7 +82,7 @@ the chirps' data arrives. The first point of a chirp (``prof_first`` in frame
 
 ``hp_done`` pulses once the ``chirp_done`` of a descriptor with the last-ramp
 flag has left and the last hop-power write of the hop's final complete chirp
-has landed. For a hop that ends in a complete chirp this is 16 cycles after
+has landed. For a hop that ends in a complete chirp this is 17 cycles after
 the chirp's last point. ``hp_done_last_gap`` is the descriptor's sample-gap
 flag.
 

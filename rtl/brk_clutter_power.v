@@ -65,40 +65,78 @@ module brk_clutter_power #(
     mag_im_reg   <= y_im[PART_W-1] ? (~y_im + 1'b1) : y_im;
   end
 
-  // Stage 2: partial products of m = a 2^12 + b
-  reg               prod_valid_reg;
-  reg  [CTRL_W-1:0] prod_ctrl_reg;
-  reg  [PART_W-1:0] high_sq_re_reg;
-  reg  [PART_W-1:0] cross_re_reg;
-  reg  [PART_W-1:0] low_sq_re_reg;
-  reg  [PART_W-1:0] high_sq_im_reg;
-  reg  [PART_W-1:0] cross_im_reg;
-  reg  [PART_W-1:0] low_sq_im_reg;
+  // Stage 2: products of m = a 2^12 + b by the 6-bit halves of their second factor
+  localparam SPLIT = 6;
+  localparam PIECE_W = HALF_W + SPLIT;
 
-  wire [PART_W-1:0] high_re = {{HALF_W{1'b0}}, mag_re_reg[PART_W-1:HALF_W]};
-  wire [PART_W-1:0] low_re = {{HALF_W{1'b0}}, mag_re_reg[HALF_W-1:0]};
-  wire [PART_W-1:0] high_im = {{HALF_W{1'b0}}, mag_im_reg[PART_W-1:HALF_W]};
-  wire [PART_W-1:0] low_im = {{HALF_W{1'b0}}, mag_im_reg[HALF_W-1:0]};
+  reg                  part_valid_reg;
+  reg  [   CTRL_W-1:0] part_ctrl_reg;
+  reg  [6*PIECE_W-1:0] part_low_reg;
+  reg  [6*PIECE_W-1:0] part_high_reg;
+
+  wire [   HALF_W-1:0] high_re = mag_re_reg[PART_W-1:HALF_W];
+  wire [   HALF_W-1:0] low_re = mag_re_reg[HALF_W-1:0];
+  wire [   HALF_W-1:0] high_im = mag_im_reg[PART_W-1:HALF_W];
+  wire [   HALF_W-1:0] low_im = mag_im_reg[HALF_W-1:0];
+
+  // Factors in the order a^2, ab, b^2 of the real part, then of the imaginary part
+  wire [ 6*HALF_W-1:0] left = {low_im, high_im, high_im, low_re, high_re, high_re};
+  wire [ 6*HALF_W-1:0] right = {low_im, low_im, high_im, low_re, low_re, high_re};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      part_valid_reg <= 1'b0;
+    end else begin
+      part_valid_reg <= mag_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    part_ctrl_reg <= mag_ctrl_reg;
+  end
+
+  // Stage 3: join the halves of each product
+  reg                prod_valid_reg;
+  reg [  CTRL_W-1:0] prod_ctrl_reg;
+  reg [6*PART_W-1:0] product_reg;
+
+  genvar term;
+  generate
+    for (term = 0; term < 6; term = term + 1) begin : g_term
+      wire [ HALF_W-1:0] x = left[term*HALF_W+:HALF_W];
+      wire [ HALF_W-1:0] y = right[term*HALF_W+:HALF_W];
+      wire [PIECE_W-1:0] low = part_low_reg[term*PIECE_W+:PIECE_W];
+      wire [PIECE_W-1:0] high = part_high_reg[term*PIECE_W+:PIECE_W];
+
+      always @(posedge clk) begin
+        part_low_reg[term*PIECE_W+:PIECE_W] <= {{SPLIT{1'b0}}, x} * {{HALF_W{1'b0}}, y[SPLIT-1:0]};
+        part_high_reg[term*PIECE_W+:PIECE_W] <= {{SPLIT{1'b0}}, x} *
+            {{HALF_W{1'b0}}, y[HALF_W-1:SPLIT]};
+        product_reg[term*PART_W+:PART_W] <= {high, {SPLIT{1'b0}}} + {{SPLIT{1'b0}}, low};
+      end
+    end
+  endgenerate
+
+  wire [PART_W-1:0] high_sq_re = product_reg[0*PART_W+:PART_W];
+  wire [PART_W-1:0] cross_re = product_reg[1*PART_W+:PART_W];
+  wire [PART_W-1:0] low_sq_re = product_reg[2*PART_W+:PART_W];
+  wire [PART_W-1:0] high_sq_im = product_reg[3*PART_W+:PART_W];
+  wire [PART_W-1:0] cross_im = product_reg[4*PART_W+:PART_W];
+  wire [PART_W-1:0] low_sq_im = product_reg[5*PART_W+:PART_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prod_valid_reg <= 1'b0;
     end else begin
-      prod_valid_reg <= mag_valid_reg;
+      prod_valid_reg <= part_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    prod_ctrl_reg  <= mag_ctrl_reg;
-    high_sq_re_reg <= high_re * high_re;
-    cross_re_reg   <= high_re * low_re;
-    low_sq_re_reg  <= low_re * low_re;
-    high_sq_im_reg <= high_im * high_im;
-    cross_im_reg   <= high_im * low_im;
-    low_sq_im_reg  <= low_im * low_im;
+    prod_ctrl_reg <= part_ctrl_reg;
   end
 
-  // Stage 3: sum like terms of both parts
+  // Stage 4: sum like terms of both parts
   reg               sum_valid_reg;
   reg  [CTRL_W-1:0] sum_ctrl_reg;
   reg  [PART_W-1:0] low_sum_reg;
@@ -107,7 +145,7 @@ module brk_clutter_power #(
   reg  [PART_W-1:0] high_sq_im_d_reg;
   reg  [PART_W-1:0] cross_sum_reg;
 
-  wire [  PART_W:0] low_sum_next = {1'b0, low_sq_re_reg} + {1'b0, low_sq_im_reg};
+  wire [  PART_W:0] low_sum_next = {1'b0, low_sq_re} + {1'b0, low_sq_im};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,12 +159,12 @@ module brk_clutter_power #(
     sum_ctrl_reg     <= prod_ctrl_reg;
     low_sum_reg      <= low_sum_next[PART_W-1:0];
     low_carry_reg    <= low_sum_next[PART_W];
-    high_sq_re_d_reg <= high_sq_re_reg;
-    high_sq_im_d_reg <= high_sq_im_reg;
-    cross_sum_reg    <= cross_re_reg + cross_im_reg;
+    high_sq_re_d_reg <= high_sq_re;
+    high_sq_im_d_reg <= high_sq_im;
+    cross_sum_reg    <= cross_re + cross_im;
   end
 
-  // Stage 4: add the cross term into the low word, high squares together
+  // Stage 5: add the cross term into the low word, high squares together
   reg fold_valid_reg;
   reg [CTRL_W-1:0] fold_ctrl_reg;
   reg [PART_W-1:0] fold_low_reg;
@@ -153,7 +191,7 @@ module brk_clutter_power #(
     cross_high_reg <= cross_sum_reg[PART_W-1:PART_W-CROSS_SHIFT];
   end
 
-  // Stage 5: lane power yr^2 + yi^2
+  // Stage 6: lane power yr^2 + yi^2
   reg                    lane_valid_reg;
   reg [      CTRL_W-1:0] lane_ctrl_reg;
   reg [LANE_POWER_W-1:0] lane_power_reg;
@@ -188,7 +226,7 @@ module brk_clutter_power #(
   assign old_rd_bank = fold_ctrl_reg[CT_BANK];
   assign old_rd_addr = fold_ctrl_reg[CT_BIN_LSB+:BIN_W];
 
-  // Stage 6: low half of the pair sum
+  // Stage 7: low half of the pair sum
   reg pair_valid_reg;
   reg [CTRL_W-1:0] pair_ctrl_reg;
   reg [PART_W-1:0] pair_low_reg;
@@ -215,7 +253,7 @@ module brk_clutter_power #(
     pair_high_b_reg <= lane_power_reg[LANE_POWER_W-1:PART_W];
   end
 
-  // Stage 7: high half of the pair sum, low word of the total
+  // Stage 8: high half of the pair sum, low word of the total
   reg                     acc1_valid_reg;
   reg  [      CTRL_W-1:0] acc1_ctrl_reg;
   reg  [        PART_W:0] acc1_pair_high_reg;
@@ -243,7 +281,7 @@ module brk_clutter_power #(
     acc1_old_high_reg <= old_sum[POWER_W-1:PART_W];
   end
 
-  // Stage 8: middle word of the total
+  // Stage 9: middle word of the total
   reg acc2_valid_reg;
   reg [CTRL_W-1:0] acc2_ctrl_reg;
   reg [PART_W-1:0] acc2_low_reg;
@@ -272,7 +310,7 @@ module brk_clutter_power #(
     acc2_old_top_reg  <= acc1_old_high_reg[POWER_W-1:2*PART_W];
   end
 
-  // Stage 9: top byte of the total
+  // Stage 10: top byte of the total
   localparam TOP_W = POWER_W - 2 * PART_W;
 
   reg               acc3_valid_reg;
@@ -304,7 +342,7 @@ module brk_clutter_power #(
   assign wr_data = acc3_sum_reg;
   assign wr_last = acc3_ctrl_reg[CT_LAST];
 
-  assign busy = mag_valid_reg | prod_valid_reg | sum_valid_reg | fold_valid_reg | lane_valid_reg |
+  assign busy = mag_valid_reg | part_valid_reg | prod_valid_reg | sum_valid_reg | fold_valid_reg | lane_valid_reg |
       pair_valid_reg | acc1_valid_reg | acc2_valid_reg | acc3_valid_reg;
 
 endmodule
