@@ -838,7 +838,9 @@ whose last slow-time sample is a gap.
   live when the count reaches BIRTH. A coasting tentative slot is freed. Each
   detection assigned to no slot claims the lowest free tracked slot as
   tentative with a hit count of 1, in detection order, while free slots
-  remain. With BIRTH = 1 the claimed slot is live at once. A tentative slot has span DEFAULT_SPAN and moves to its detection
+  remain. A slot freed by this run's update may be claimed in the same run.
+  With BIRTH = 1 the claimed slot is live at once, and a live slot that died
+  and was claimed again in one run gets a new generation. A tentative slot has span DEFAULT_SPAN and moves to its detection
   like a live slot.
 
 The association step for hop h waits for the event decisions of hop h, and

@@ -373,9 +373,10 @@ module brk_track #(
 
       // Next hop's entry from the closed hop's set
       wire manual = cfg_reg[SC+SC_MANUAL];
+      reg reborn_reg;
       wire kept = ~manual & track_en;
       wire live = manual | (kept & (state_reg == TS_LIVE));
-      wire placed = manual | (kept & (state_reg != TS_FREE));
+      wire placed = live;
       wire [          RANGE_W-1:0] entry_range =
           manual ? cfg_reg[SC+SC_RANGE_LSB+:RANGE_W] : placed ? range_reg : {RANGE_W{1'b0}};
       wire [           SPAN_W-1:0] entry_span =
@@ -388,7 +389,7 @@ module brk_track #(
           (entry_span != entry_reg[TT_SPAN_LSB+:SPAN_W]) |
           (entry_angle != entry_reg[TT_ANGLE_LSB+:FIELD_ANGLE_W]);
       wire                         renew = (live != entry_reg[TT_LIVE]) |
-          (manual != entry_reg[TT_MANUAL]) | (manual & moved);
+          (manual != entry_reg[TT_MANUAL]) | (manual & moved) | (kept & reborn_reg);
       wire [TT_W-1:0] swap_entry;
 
       assign swap_entry[TT_LIVE] = live;
@@ -429,6 +430,16 @@ module brk_track #(
       end
 
       assign track_table[slot*TT_W+:TT_W] = entry_reg;
+
+      // Mark a live slot that died and was claimed again in the same run, so
+      // the swap still gives its new occupant a new generation
+      always @(posedge clk) begin
+        if (!rst_n || run_start || apply_swap) begin
+          reborn_reg <= 1'b0;
+        end else if (core_assoc_done & ~manual) begin
+          reborn_reg <= claimed & (state_reg == TS_LIVE);
+        end
+      end
 
       // Slot as the association sees it
       wire [RANGE_W:0] centre = {1'b0, range_reg} + {1'b0, half_span};

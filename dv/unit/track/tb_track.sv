@@ -170,6 +170,8 @@ module tb_track #(
 
   entry_t   table_model[S];
   tracked_t slot_model [S];
+  bit       died_now   [S];
+  bit       reborn     [S];
 
   function automatic logic [TT_W-1:0] pack_entry(input entry_t entry);
     logic [TT_W-1:0] bits;
@@ -242,17 +244,19 @@ module tb_track #(
       end else begin
         if (!track_en) clear_tracked(i);
         next.live = slot_model[i].state == LIVE;
-        next.range_start = slot_model[i].range_start;
-        next.span = slot_model[i].span;
-        next.angle = slot_model[i].angle;
+        next.range_start = next.live ? slot_model[i].range_start : 0;
+        next.span = next.live ? slot_model[i].span : 1;
+        next.angle = next.live ? slot_model[i].angle : 0;
       end
       next.gen = table_model[i].gen;
-      if (next.live != table_model[i].live || next.manual != table_model[i].manual ||
+      if ((!next.manual && track_en && reborn[i]) ||
+          next.live != table_model[i].live || next.manual != table_model[i].manual ||
           (next.manual && (next.range_start != table_model[i].range_start ||
                            next.span != table_model[i].span ||
                            next.angle != table_model[i].angle)))
         next.gen = (next.gen + 1) % 256;
       table_model[i] = next;
+      reborn[i] = 0;
     end
   endfunction
 
@@ -391,6 +395,7 @@ module tb_track #(
     bit taken[8];
     bit assigned[S];
     int assigned_det[S];
+    foreach (died_now[i]) died_now[i] = 0;
     gate_r = cfg_field(cfg, HC_GATE_R_LSB, 8);
     gate_a = cfg_field(cfg, HC_GATE_A_LSB, 4);
     birth = cfg_field(cfg, HC_BIRTH_LSB, 4);
@@ -453,6 +458,7 @@ module tb_track #(
           slot_model[i].misses++;
           if (slot_model[i].misses >= death) begin
             clear_tracked(i);
+            died_now[i] = 1;
             deaths_seen++;
           end
         end
@@ -483,6 +489,7 @@ module tb_track #(
           int r_d;
           r_d = dets[j].bin;
           slot_model[i].state = (birth == 1) ? LIVE : TENTATIVE;
+          if (birth == 1 && died_now[i]) reborn[i] = 1;
           if (birth == 1) births_seen++;
           slot_model[i].hits = 1;
           slot_model[i].misses = 0;
