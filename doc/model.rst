@@ -133,7 +133,8 @@ test that disagrees with one of them is resolved in the specification first.
 * PAIR_GAP is raised in the cycle the pair's second ramp is resolved, CLIP in
   the cycle of the chirp's last sample, HOP_DONE, ALARM and CANDIDATE in the
   release cycle T_end(h) + L_DEC. ERROR is set by every error other than CLIP.
-* A slot that is not live keeps the range start, span and angle it last had.
+* A slot that is not live has range start 0, span 1 and angle 0, as the
+  specification says, and the beamformer writes its ring with these values.
   At the run start every slot takes them from its ``SLOT_CFG``.
 * Detections are numbered in order of falling power, the lower bin first. A
   new tentative slot whose hit count of 1 reaches BIRTH is live at once.
