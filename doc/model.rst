@@ -135,7 +135,6 @@ test that disagrees with one of them is resolved in the specification first.
   release cycle T_end(h) + L_DEC. ERROR is set by every error other than CLIP.
 * A slot that is not live has range start 0, span 1 and angle 0, as the
   specification says, and the beamformer writes its ring with these values.
-  At the run start every slot takes them from its ``SLOT_CFG``.
 * Detections are numbered in order of falling power, the lower bin first. A
   new tentative slot whose hit count of 1 reaches BIRTH is live at once.
 * A record of an invalid column carries zero energies and swing, as the
