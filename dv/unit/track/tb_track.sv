@@ -540,7 +540,25 @@ module tb_track #(
       table_before   = track_table;
       change_allowed = swap_ack || (hop_evt_valid && hop_evt_start);
       if (swap_ack) acks++;
+    end else begin
+      table_before   = track_table;
+      change_allowed = 1'b0;
     end
+  end
+
+  // Hop-power banks stay free after a reset or a run start until a hop-power done
+  bit banks_free = 1'b1;
+  int bank_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && banks_free) begin
+      bank_checks++;
+      if (hp_bank_busy !== 2'b00)
+        fail($sformatf("hop-power banks %b busy at cycle %0d before any hop-power done",
+                       hp_bank_busy, cycle));
+    end
+    if (!rst_n || (hop_evt_valid && hop_evt_start)) banks_free <= 1'b1;
+    else if (hp_done_valid) banks_free <= 1'b0;
   end
 
   // Channel-vector releases: one for each sample
@@ -633,7 +651,11 @@ module tb_track #(
 
   target_t targets[$];
 
-  function automatic void fill_hop(input int hop);
+  function automatic logic [23:0] wide_part(input int size);
+    return 24'($signed($urandom_range(0, (1 << (size + 1)) - 1)) - (1 << size));
+  endfunction
+
+  function automatic void fill_hop(input int hop, input bit wide);
     int bank;
     bank = hop % 2;
     // Move, drop and add targets
@@ -694,6 +716,17 @@ module tb_track #(
         vector_mem[n*B+targets[t].bin] = {24'(im), 24'(re)};
       end
     end
+    // Replace half the steered vectors with random ones of every size up to full scale
+    if (wide) begin
+      foreach (targets[t]) begin
+        if ($urandom_range(0, 1)) begin
+          int size;
+          size = $urandom_range(0, 23);
+          for (int n = 0; n < C; n++)
+          vector_mem[n*B+targets[t].bin] = {wide_part(size), wide_part(size)};
+        end
+      end
+    end
   endfunction
 
   // Scenario
@@ -744,9 +777,10 @@ module tb_track #(
     end
 
     // Tracker: targets that appear, move, share detections and vanish
-    for (int run = 2; run < 4; run++) begin
+    for (int run = 2; run < 5; run++) begin
       cfg = random_cfg(1'b1, 20);
-      $display("run %0d starts with the tracker", run);
+      if (run < 4) $display("run %0d starts with the tracker", run);
+      else $display("run %0d starts with the tracker and channel vectors of every size", run);
       pulse_run_start(cfg);
       targets.delete();
       foreach (power_mem[bank, bin]) power_mem[bank][bin] = '0;
@@ -757,7 +791,7 @@ module tb_track #(
         swap_for_hop(hop, hop > 0, cfg);
         hop_cfg  = $urandom_range(0, 3) == 0 ? random_cfg(1'b1, 20) : cfg;
         last_gap = $urandom_range(0, 7) == 0;
-        fill_hop(hop);
+        fill_hop(hop, run == 4);
         run_hop(hop, hop_cfg, last_gap);
         cfg = hop_cfg;
       end
@@ -765,6 +799,35 @@ module tb_track #(
       repeat (50) @(negedge clk);
       if (busy) fail("busy after the last swap");
     end
+    // Reset while the tracker holds a hop-power bank
+    $display("reset with a hop-power bank held");
+    cfg = random_cfg(1'b1, 0);
+    pulse_run_start(cfg);
+    swap_for_hop(0, 1'b0, cfg);
+    hop_evt_valid = 1'b1;
+    hop_evt_hop = 0;
+    hop_evt_last_gap = 1'b0;
+    hop_evt_cfg = cfg;
+    @(negedge clk);
+    hop_evt_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    hp_done_valid = 1'b1;
+    hp_done_hop = 0;
+    hp_done_last_gap = 1'b0;
+    @(negedge clk);
+    hp_done_valid = 1'b0;
+    if (hp_bank_busy !== 2'b01)
+      fail($sformatf("hop-power banks %b after the done of hop 0", hp_bank_busy));
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    if (hp_bank_busy !== 2'b00) fail($sformatf("hop-power banks %b in reset", hp_bank_busy));
+    rst_n = 1'b1;
+    for (int i = 0; i < S; i++) table_model[i] = '{0, 0, 0, 0, 0, 0};
+    repeat (20) @(negedge clk);
+    if (track_table !== model_table()) fail("track table not cleared by the reset");
+    if (busy) fail("busy after the reset");
+    $display("%0d cycles checked for free hop-power banks", bank_checks);
+
     $display("%0d detections, %0d births, %0d deaths, %0d shared detections, %0d held slots",
              det_count_seen, births_seen, deaths_seen, shared_seen, held_moves);
     $display("%0d equal beam powers, %0d peaks of equal power", tie_angles, equal_peaks);
@@ -776,7 +839,7 @@ module tb_track #(
       fail($sformatf("%0d channel-vector releases for %0d samples", releases, samples_sent));
     $display("%0d swaps, %0d generation advances, %0d releases", acks, gen_advances, releases);
     if (errors == 0) begin
-      $display("PASS: tb_track");
+      $display("PASS: tb_track, %0d cycles", cycle);
     end else begin
       $display("FAIL: tb_track, %0d errors", errors);
       $fatal(1, "tb_track failed");
