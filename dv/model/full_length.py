@@ -191,8 +191,8 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
             c_re[:128 - s.fill] = 0
             c_im[:128 - s.fill] = 0
             e = stft.exponent(s.maxima)
-            power, shift, _ = stft.column(c_re, c_im, e)
-            column = stft.velocity_order(power)
+            column_fft, shift, _ = stft.column(c_re, c_im, e)
+            column = stft.velocity_order(column_fft)
             valid = int(entry.live and s.fill == 128)
             f = feat.features(column, 2 * e + shift, valid, params)
             if not valid:
