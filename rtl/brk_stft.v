@@ -399,8 +399,8 @@ module brk_stft #(
   end
 
   always @(posedge clk) begin
-    square_re_reg <= product_re;
-    square_im_reg <= product_im;
+    square_re_reg <= $unsigned(product_re);
+    square_im_reg <= $unsigned(product_im);
   end
 
   // Add the two squares in 16-bit halves
