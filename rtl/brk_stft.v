@@ -53,11 +53,10 @@ module brk_stft #(
   localparam SCALE_STAGES = 4;
   localparam FFT_OUT_W = 23;
   localparam POWER_STAGES = 5;
-  localparam SQUARE_W = 2 * WIN_W;
-  localparam HALF_W = 16;
-  localparam ENERGY_LOW_W = 24;
-  localparam ENERGY_HIGH_W = 24;
-  localparam TOP_W = 24;
+  localparam BYTE_W = 8;
+  localparam ACC_W = 24;
+  localparam CROSS_SHIFT = 9;
+  localparam MIDDLE_SHIFT = 7;
   localparam TOP_DROP = 8;
   localparam TOP_USED = 15;
 
@@ -374,71 +373,111 @@ module brk_stft #(
     if (desc_push) desc_mem_reg[desc_wr_reg] <= desc_word;
   end
 
-  // Input energy: squares of the windowed parts
-  reg         [         2:0] energy_valid_reg;
+  // Input energy: partial squares from 8-bit halves, x = 256 h + l
+  reg         [         1:0] energy_valid_reg;
   reg         [         1:0] energy_first_reg;
-  reg         [         2:0] energy_last_reg;
-  reg         [SQUARE_W-1:0] square_re_reg;
-  reg         [SQUARE_W-1:0] square_im_reg;
-  wire signed [SQUARE_W-1:0] product_re;
-  wire signed [SQUARE_W-1:0] product_im;
+  reg         [         4:0] energy_last_reg;
+  wire signed [    BYTE_W:0] high_re;
+  wire signed [    BYTE_W:0] high_im;
+  wire signed [    BYTE_W:0] low_re;
+  wire signed [    BYTE_W:0] low_im;
+  wire signed [2*BYTE_W-1:0] high_sq_re;
+  wire signed [2*BYTE_W-1:0] high_sq_im;
+  wire signed [2*BYTE_W-1:0] cross_re;
+  wire signed [2*BYTE_W-1:0] cross_im;
+  wire signed [2*BYTE_W-1:0] low_sq_re;
+  wire signed [2*BYTE_W-1:0] low_sq_im;
+  reg         [2*BYTE_W-1:0] high_sq_re_reg;
+  reg         [2*BYTE_W-1:0] high_sq_im_reg;
+  reg signed  [2*BYTE_W-1:0] cross_re_reg;
+  reg signed  [2*BYTE_W-1:0] cross_im_reg;
+  reg         [2*BYTE_W-1:0] low_sq_re_reg;
+  reg         [2*BYTE_W-1:0] low_sq_im_reg;
 
-  assign product_re = $signed(scaled_re) * $signed(scaled_re);
-  assign product_im = $signed(scaled_im) * $signed(scaled_im);
+  assign high_re = $signed({scaled_re[WIN_W-1], scaled_re[WIN_W-1:BYTE_W]});
+  assign high_im = $signed({scaled_im[WIN_W-1], scaled_im[WIN_W-1:BYTE_W]});
+  assign low_re = $signed({1'b0, scaled_re[BYTE_W-1:0]});
+  assign low_im = $signed({1'b0, scaled_im[BYTE_W-1:0]});
+  assign high_sq_re = high_re * high_re;
+  assign high_sq_im = high_im * high_im;
+  assign cross_re = high_re * low_re;
+  assign cross_im = high_im * low_im;
+  assign low_sq_re = low_re * low_re;
+  assign low_sq_im = low_im * low_im;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      energy_valid_reg <= 3'd0;
+      energy_valid_reg <= 2'd0;
       energy_first_reg <= 2'd0;
-      energy_last_reg  <= 3'd0;
+      energy_last_reg  <= 5'd0;
     end else begin
-      energy_valid_reg <= {energy_valid_reg[1:0], scale_valid_reg[SCALE_STAGES-1]};
+      energy_valid_reg <= {energy_valid_reg[0], scale_valid_reg[SCALE_STAGES-1]};
       energy_first_reg <= {energy_first_reg[0], scale_first_reg[SCALE_STAGES-1]};
-      energy_last_reg  <= {energy_last_reg[1:0], scale_last_reg[SCALE_STAGES-1]};
+      energy_last_reg <= {
+        energy_last_reg[3:0], scale_valid_reg[SCALE_STAGES-1] & scale_last_reg[SCALE_STAGES-1]
+      };
     end
   end
 
   always @(posedge clk) begin
-    square_re_reg <= $unsigned(product_re);
-    square_im_reg <= $unsigned(product_im);
+    high_sq_re_reg <= $unsigned(high_sq_re);
+    high_sq_im_reg <= $unsigned(high_sq_im);
+    cross_re_reg   <= cross_re;
+    cross_im_reg   <= cross_im;
+    low_sq_re_reg  <= $unsigned(low_sq_re);
+    low_sq_im_reg  <= $unsigned(low_sq_im);
   end
 
-  // Add the two squares in 16-bit halves
-  reg [HALF_W:0] pair_low_reg;
-  reg [HALF_W:0] pair_high_reg;
+  // Add the real and imaginary terms of equal weight
+  reg [2*BYTE_W:0] high_pair_reg;
+  reg signed [2*BYTE_W:0] cross_pair_reg;
+  reg [2*BYTE_W:0] low_pair_reg;
 
   always @(posedge clk) begin
-    pair_low_reg <= {1'b0, square_re_reg[HALF_W-1:0]} + {1'b0, square_im_reg[HALF_W-1:0]};
-    pair_high_reg <= {1'b0, square_re_reg[SQUARE_W-1:HALF_W]} +
-        {1'b0, square_im_reg[SQUARE_W-1:HALF_W]};
+    high_pair_reg <= {1'b0, high_sq_re_reg} + {1'b0, high_sq_im_reg};
+    cross_pair_reg <= $signed(
+        {cross_re_reg[2*BYTE_W-1], cross_re_reg}
+    ) + $signed(
+        {cross_im_reg[2*BYTE_W-1], cross_im_reg}
+    );
+    low_pair_reg <= {1'b0, low_sq_re_reg} + {1'b0, low_sq_im_reg};
   end
 
-  // Accumulate each half over the column
-  reg [ ENERGY_LOW_W-1:0] energy_low_reg;
-  reg [ENERGY_HIGH_W-1:0] energy_high_reg;
+  // Accumulate each weight over the column
+  reg [ACC_W-1:0] high_acc_reg;
+  reg signed [ACC_W-1:0] cross_acc_reg;
+  reg [ACC_W-1:0] low_acc_reg;
 
   always @(posedge clk) begin
     if (energy_valid_reg[1]) begin
-      energy_low_reg <= (energy_first_reg[1] ? {ENERGY_LOW_W{1'b0}} : energy_low_reg) +
-          {{(ENERGY_LOW_W - HALF_W - 1) {1'b0}}, pair_low_reg};
-      energy_high_reg <= (energy_first_reg[1] ? {ENERGY_HIGH_W{1'b0}} : energy_high_reg) +
-          {{(ENERGY_HIGH_W - HALF_W - 1) {1'b0}}, pair_high_reg};
+      high_acc_reg <= (energy_first_reg[1] ? {ACC_W{1'b0}} : high_acc_reg) +
+          {{(ACC_W - 2 * BYTE_W - 1) {1'b0}}, high_pair_reg};
+      cross_acc_reg <= (energy_first_reg[1] ? $signed(
+          {ACC_W{1'b0}}
+      ) : cross_acc_reg) + $signed(
+          {{(ACC_W - 2 * BYTE_W - 1) {cross_pair_reg[2*BYTE_W]}}, cross_pair_reg}
+      );
+      low_acc_reg <= (energy_first_reg[1] ? {ACC_W{1'b0}} : low_acc_reg) +
+          {{(ACC_W - 2 * BYTE_W - 1) {1'b0}}, low_pair_reg};
     end
   end
 
-  // Join the halves into E_in / 2^16
-  reg top_valid_reg;
-  reg [TOP_W-1:0] energy_top_reg;
+  // Join the low and cross sums into floor(E_in / 2^16) in two steps
+  // E_in = 2^16 high + 2^9 cross + low, and the cross sum may be negative.
+  reg signed [ACC_W-1:0] middle_reg;
+  reg [ACC_W-1:0] high_hold_reg;
+  reg [ACC_W-1:0] energy_top_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) top_valid_reg <= 1'b0;
-    else top_valid_reg <= energy_valid_reg[2] & energy_last_reg[2];
-  end
-
-  always @(posedge clk) begin
-    if (energy_valid_reg[2] && energy_last_reg[2]) begin
-      energy_top_reg <= {{(TOP_W + HALF_W - ENERGY_LOW_W) {1'b0}},
-          energy_low_reg[ENERGY_LOW_W-1:HALF_W]} + energy_high_reg;
+    if (energy_last_reg[2]) begin
+      middle_reg <= cross_acc_reg + $signed(
+          {{CROSS_SHIFT{1'b0}}, low_acc_reg[ACC_W-1:CROSS_SHIFT]}
+      );
+      high_hold_reg <= high_acc_reg;
+    end
+    if (energy_last_reg[3]) begin
+      energy_top_reg <= high_hold_reg +
+          $unsigned({{MIDDLE_SHIFT{middle_reg[ACC_W-1]}}, middle_reg[ACC_W-1:MIDDLE_SHIFT]});
     end
   end
 
@@ -455,7 +494,7 @@ module brk_stft #(
   end
 
   always @(posedge clk) begin
-    if (top_valid_reg) pending_shift_reg <= top_length;
+    if (energy_last_reg[4]) pending_shift_reg <= top_length;
   end
 
   // FFT

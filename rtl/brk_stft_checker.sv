@@ -153,7 +153,7 @@ bind brk_stft brk_stft_checker #(
     .desc_count    (desc_count_reg),
     .fft_valid     (fft_valid),
     .fft_first     (fft_first),
-    .shift_load    (top_valid_reg),
+    .shift_load    (energy_last_reg[4]),
     .energy_top    (energy_top_reg[23:22]),
     .power_check   (power_valid_reg[3]),
     .power_wide    (u_power.wide),
