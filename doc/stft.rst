@@ -108,18 +108,21 @@ input.
    * - Stage
      - Work
    * - Energy 1
-     - Squares of both 16-bit parts
+     - Partial squares h^2, h l and l^2 of both parts, with x = 256 h + l
+       (h the signed high byte, l the unsigned low byte)
    * - Energy 2
-     - Sums of the low 16 bits and of the high 16 bits of the two squares
+     - Sums of the real and imaginary terms of equal weight
    * - Energy 3
-     - Two accumulators over the column, 24 bits each
+     - Three 24-bit accumulators over the column
    * - Energy 4
-     - floor(E_in / 2^16), from the high accumulator and the top of the low
-       one
+     - The h l sum plus floor(l^2 sum / 2^9), which may be negative
    * - Energy 5
+     - floor(E_in / 2^16), the h^2 sum plus the previous result shifted
+       right by 7
+   * - Energy 6
      - s, the bit length of bits 38 to 24 of E_in
 
-The shift of a column is ready 132 cycles after its first transform input,
+The shift of a column is ready 133 cycles after its first transform input,
 ahead of the transform's first output. The power stages take it with that
 output and keep it for the column's 128 bins, so the next column's shift can
 be found while the old one is still in use.
