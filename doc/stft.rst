@@ -33,13 +33,13 @@ fetched two cycles ahead, so slots follow each other without a gap.
      - 1,028
      - 260
    * - First bin of slot s on ``col_bin_*``
-     - 166 + 128 s
+     - 167 + 128 s
      -
      -
    * - ``col_done_valid`` of slot s
-     - 294 + 128 s
-     - 294 to 1,190
-     - 294 to 422
+     - 295 + 128 s
+     - 295 to 1,191
+     - 295 to 423
 
 The figures were measured by ``make test-stft_large`` and
 ``make test-stft_small``. They include the fixed latency of ``brk_fft_sdf``
@@ -71,8 +71,10 @@ path, one sample a cycle.
    * - Scale 2
      - Round to nearest even and saturate to 16 bits
    * - Window 1
-     - Product with H(j), 16 x 16 bits
+     - Products with the two bytes of H(j), 16 x 8 bits each
    * - Window 2
+     - Sum of the byte products
+   * - Window 3
      - RNE(., 15)
    * - Transform
      - ``brk_fft_sdf`` with LOG2_SIZE 7 and OUT_W 23, bit-reversed output

@@ -50,7 +50,7 @@ module brk_stft #(
   localparam DESC_AW = 2;
   localparam NUM_BANKS = 3;
   localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
-  localparam SCALE_STAGES = 4;
+  localparam SCALE_STAGES = 5;
   localparam FFT_OUT_W = 23;
   localparam POWER_STAGES = 5;
   localparam BYTE_W = 8;

@@ -63,14 +63,28 @@ module brk_stft_scale (
     else scaled_reg <= word_reg;
   end
 
-  // Stage 3: window product
+  // Stage 3: products of the two window bytes
+  localparam BYTE_W = 8;
+  localparam PART_W = WORD_W + BYTE_W + 1;
+  localparam HIGH_W = PRODUCT_W - BYTE_W;
+
+  reg signed [PART_W-1:0] low_part_reg;
+  reg signed [HIGH_W-1:0] high_part_reg;
+
+  always @(posedge clk) begin
+    low_part_reg  <= $signed(scaled_reg) * $signed({1'b0, window[BYTE_W-1:0]});
+    high_part_reg <= $signed(scaled_reg) * $signed({1'b0, window[WORD_W-1:BYTE_W]});
+  end
+
+  // Stage 4: join the byte products
   reg signed [PRODUCT_W-1:0] product_reg;
 
   always @(posedge clk) begin
-    product_reg <= $signed({scaled_reg[WORD_W-1], scaled_reg}) * $signed({1'b0, window});
+    product_reg <= {{(PRODUCT_W - PART_W) {low_part_reg[PART_W-1]}}, low_part_reg} +
+        {high_part_reg, {BYTE_W{1'b0}}};
   end
 
-  // Stage 4: round the product
+  // Stage 5: round the product
   wire [WORD_W-1:0] quotient;
   wire              round_up;
   reg  [WORD_W-1:0] result_reg;
