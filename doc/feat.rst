@@ -42,17 +42,17 @@ Cycle 0 is the cycle of ``col_done_valid``.
      - ``col_release``
    * - 10 to 137
      - Bins arrive, Q(v) formed, stream beats written
-   * - 141
-     - S0', S1, S2 and envelopes closed
    * - 142
+     - S0', S1, S2 and envelopes closed
+   * - 143
      - Both dividers started
-   * - 160
+   * - 161
      - Both quotients ready
-   * - 161 to 162
+   * - 162 to 163
      - c16, c16^2, the spread and the neutral rule
-   * - 162 to 165
+   * - 163 to 166
      - History update and the swing
-   * - 166
+   * - 167
      - ``feat_valid``, and ``cen_valid`` for a valid column
 
 The figures were measured by ``make test-feat_large`` and
@@ -74,11 +74,12 @@ neighbouring columns overlap without sharing registers.
 Moments and envelopes
 ---------------------
 
-``brk_feat_moments`` has four stages: the shift of P(v) by sh, the running sum
-C(v) and the products v Q(v) and v^2 Q(v), the sums S1 and S2 (S2 split at
-bit 15 with a carry register) with 10 C(v) = 8 C(v) + 2 C(v), and the
-envelope comparisons 10 C(v) >= T and 10 C(v) >= 9 T. An envelope takes the
-first v that meets its comparison and stays at 63 when none does.
+``brk_feat_moments`` has five stages: the shift of P(v) by sh, the running
+sum C(v) and the products of v and v^2 with the low 9 and the high 8 bits of
+Q(v), the sum of those halves, the sums S1 and S2 (S2 split at bit 15 with a
+carry register) with 10 C(v) = 8 C(v) + 2 C(v), and the envelope comparisons
+10 C(v) >= T and 10 C(v) >= 9 T. An envelope takes the first v that meets its
+comparison and stays at 63 when none does.
 
 The centroid and spread come from two ``brk_divider`` instances started
 together: 16 |S1| / S0' with 11 quotient bits and 16 S2 / S0' with 17. The

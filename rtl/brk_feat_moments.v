@@ -25,6 +25,9 @@ module brk_feat_moments (
   localparam SUM1_W = 24;
   localparam PROD2_W = 30;
   localparam HALF_W = 15;
+  localparam Q_LOW_W = 9;
+  localparam PART1_W = 7 + Q_LOW_W + 1;
+  localparam PART2_W = 13 + Q_LOW_W;
   localparam [6:0] NO_ENVELOPE = 7'd63;
 
   // Stage 1: shift the bin and square the velocity
@@ -58,22 +61,20 @@ module brk_feat_moments (
   end
 
   // Stage 2: running sum and weighted products
-  reg                       valid_2_reg;
-  reg                       first_2_reg;
-  reg                       last_2_reg;
-  reg         [  CUM_W-1:0] cum_2_reg;
-  reg         [ SUM1_W-1:0] prod1_2_reg;
-  reg         [PROD2_W-1:0] prod2_2_reg;
-  reg         [        6:0] velocity_2_reg;
-  wire signed [ SUM1_W-1:0] velocity_product;
-
-  assign velocity_product = $signed(
-      {{(Q_W - 6) {velocity_1_reg[6]}}, velocity_1_reg}
-  ) * $signed(
-      {1'b0, q_1_reg}
-  );
-  reg [16:0] total_2_reg;
-  reg [20:0] total9_2_reg;
+  reg                               valid_2_reg;
+  reg                               first_2_reg;
+  reg                               last_2_reg;
+  reg         [          CUM_W-1:0] cum_2_reg;
+  reg signed  [        PART1_W-1:0] prod1_low_2_reg;
+  reg signed  [ SUM1_W-Q_LOW_W-1:0] prod1_high_2_reg;
+  reg         [        PART2_W-1:0] prod2_low_2_reg;
+  reg         [PROD2_W-Q_LOW_W-1:0] prod2_high_2_reg;
+  reg         [                6:0] velocity_2_reg;
+  wire signed [                6:0] velocity_signed = $signed(velocity_1_reg);
+  wire signed [          Q_LOW_W:0] q_low = $signed({1'b0, q_1_reg[Q_LOW_W-1:0]});
+  wire signed [      Q_W-Q_LOW_W:0] q_high = $signed({1'b0, q_1_reg[Q_W-1:Q_LOW_W]});
+  reg         [               16:0] total_2_reg;
+  reg         [               20:0] total9_2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) valid_2_reg <= 1'b0;
@@ -86,11 +87,43 @@ module brk_feat_moments (
     if (valid_1_reg) begin
       cum_2_reg <= (first_1_reg ? {CUM_W{1'b0}} : cum_2_reg) + {1'b0, q_1_reg};
     end
-    prod1_2_reg <= $unsigned(velocity_product);
-    prod2_2_reg <= {{(Q_W - 13) {1'b0}}, velocity_sq_1_reg} * q_1_reg;
+    prod1_low_2_reg <= velocity_signed * q_low;
+    prod1_high_2_reg <= velocity_signed * q_high;
+    prod2_low_2_reg <= {{(PART2_W - 13) {1'b0}}, velocity_sq_1_reg} * {{(PART2_W - Q_LOW_W) {1'b0}}, q_1_reg[Q_LOW_W-1:0]};
+    prod2_high_2_reg <= {{(PROD2_W - Q_LOW_W - 13) {1'b0}}, velocity_sq_1_reg} *
+        {{(PROD2_W - Q_W) {1'b0}}, q_1_reg[Q_W-1:Q_LOW_W]};
     velocity_2_reg <= velocity_1_reg;
     total_2_reg <= total_1_reg;
     total9_2_reg <= total9_1_reg;
+  end
+
+  // Join the halves of both products
+  reg               valid_join_reg;
+  reg               first_join_reg;
+  reg               last_join_reg;
+  reg [  CUM_W-1:0] cum_join_reg;
+  reg [ SUM1_W-1:0] prod1_join_reg;
+  reg [PROD2_W-1:0] prod2_join_reg;
+  reg [        6:0] velocity_join_reg;
+  reg [       16:0] total_join_reg;
+  reg [       20:0] total9_join_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) valid_join_reg <= 1'b0;
+    else valid_join_reg <= valid_2_reg;
+  end
+
+  always @(posedge clk) begin
+    first_join_reg <= first_2_reg;
+    last_join_reg <= last_2_reg;
+    cum_join_reg <= cum_2_reg;
+    prod1_join_reg    <= {{(SUM1_W - PART1_W) {prod1_low_2_reg[PART1_W-1]}}, prod1_low_2_reg} +
+        {prod1_high_2_reg, {Q_LOW_W{1'b0}}};
+    prod2_join_reg    <= {{(PROD2_W - PART2_W) {1'b0}}, prod2_low_2_reg} +
+        {prod2_high_2_reg, {Q_LOW_W{1'b0}}};
+    velocity_join_reg <= velocity_2_reg;
+    total_join_reg <= total_2_reg;
+    total9_join_reg <= total9_2_reg;
   end
 
   // Stage 3: moment sums, the second split across a carry register
@@ -108,29 +141,29 @@ module brk_feat_moments (
   reg  [      20:0] total9_3_reg;
   wire [  HALF_W:0] sum2_low_next;
 
-  assign sum2_low_next = (first_2_reg ? {(HALF_W + 1) {1'b0}} : {1'b0, sum2_low_3_reg}) +
-      {1'b0, prod2_2_reg[HALF_W-1:0]};
+  assign sum2_low_next = (first_join_reg ? {(HALF_W + 1) {1'b0}} : {1'b0, sum2_low_3_reg}) +
+      {1'b0, prod2_join_reg[HALF_W-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) valid_3_reg <= 1'b0;
-    else valid_3_reg <= valid_2_reg;
+    else valid_3_reg <= valid_join_reg;
   end
 
   always @(posedge clk) begin
-    first_3_reg    <= first_2_reg;
-    last_3_reg     <= last_2_reg;
-    cum_3_reg      <= cum_2_reg;
-    ten_3_reg      <= {cum_2_reg, 3'd0} + {2'd0, cum_2_reg, 1'b0};
-    velocity_3_reg <= velocity_2_reg;
-    total_3_reg    <= total_2_reg;
-    total9_3_reg   <= total9_2_reg;
-    if (valid_2_reg) begin
-      sum1_3_reg       <= (first_2_reg ? {SUM1_W{1'b0}} : sum1_3_reg) + prod1_2_reg;
+    first_3_reg    <= first_join_reg;
+    last_3_reg     <= last_join_reg;
+    cum_3_reg      <= cum_join_reg;
+    ten_3_reg      <= {cum_join_reg, 3'd0} + {2'd0, cum_join_reg, 1'b0};
+    velocity_3_reg <= velocity_join_reg;
+    total_3_reg    <= total_join_reg;
+    total9_3_reg   <= total9_join_reg;
+    if (valid_join_reg) begin
+      sum1_3_reg       <= (first_join_reg ? {SUM1_W{1'b0}} : sum1_3_reg) + prod1_join_reg;
       sum2_low_3_reg   <= sum2_low_next[HALF_W-1:0];
       sum2_carry_3_reg <= sum2_low_next[HALF_W];
-      if (first_2_reg) sum2_high_3_reg <= prod2_2_reg[PROD2_W-1:HALF_W];
+      if (first_join_reg) sum2_high_3_reg <= prod2_join_reg[PROD2_W-1:HALF_W];
       else begin
-        sum2_high_3_reg <= sum2_high_3_reg + prod2_2_reg[PROD2_W-1:HALF_W] +
+        sum2_high_3_reg <= sum2_high_3_reg + prod2_join_reg[PROD2_W-1:HALF_W] +
             {{(HALF_W - 1) {1'b0}}, sum2_carry_3_reg};
       end
     end
