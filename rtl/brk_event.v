@@ -47,7 +47,7 @@ module brk_event #(
 
   // The first beat is written four cycles after the deadline counter is
   // loaded, one cycle ahead of the beat showing on the stream.
-  localparam [31:0] DEADLINE_LOAD = L_DEC - 4;
+  localparam [31:0] DEADLINE_LOAD = L_DEC - 5;
   localparam [31:0] LAST_BEAT_WORD = BEATS - 1;
   localparam [31:0] SLOTS_WORD = NUM_SLOTS;
   localparam [31:0] DROP_LEVEL_WORD = FIFO_DEPTH - EVT_BEATS;
@@ -193,19 +193,35 @@ module brk_event #(
   wire                        unused_ok;
   wire [          FILL_W-1:0] f3_fill;
 
-  assign unused_ok = &{1'b0, hop_evt_cfg[HC_MOT_ON_LSB-1:0], hop_evt_cfg[HOP_CFG_W-1:HC_GAP_LIM_LSB], fifo_full};
-  assign hop_end = hop_evt_valid & ~hop_evt_start;
+  // Register the hop-end event, because it comes from the ADC ports through the
+  // ingest gates. The deadline loads one less to keep the release cycle.
+  reg                         hop_end_reg;
+  reg  [                31:0] hop_number_reg;
+  reg  [       HOP_CFG_W-1:0] hop_cfg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) hop_end_reg <= 1'b0;
+    else hop_end_reg <= hop_evt_valid & ~hop_evt_start;
+  end
+
+  always @(posedge clk) begin
+    hop_number_reg <= hop_evt_hop;
+    hop_cfg_reg    <= hop_evt_cfg;
+  end
+
+  assign hop_end = hop_end_reg;
+  assign unused_ok = &{1'b0, hop_cfg_reg[HC_MOT_ON_LSB-1:0], hop_cfg_reg[HOP_CFG_W-1:HC_GAP_LIM_LSB], fifo_full};
 
   // Thresholds of the hop-end event, counters compared as count >= limit - 1
-  assign hop_thr[T_MOT_ON+:16] = hop_evt_cfg[HC_MOT_ON_LSB+:16];
-  assign hop_thr[T_MOT_OFF+:16] = hop_evt_cfg[HC_MOT_OFF_LSB+:16];
-  assign hop_thr[T_STILL_IN+:16] = hop_evt_cfg[HC_STILL_IN_LSB+:16];
-  assign hop_thr[T_STILL_OUT+:16] = hop_evt_cfg[HC_STILL_OUT_LSB+:16];
-  assign hop_thr[T_SWING+:7] = hop_evt_cfg[HC_SWING_LSB+:7];
-  assign hop_thr[T_CAND_LIM+:COUNT_W] = hop_evt_cfg[HC_CAND_TO_LSB+:COUNT_W] - 1'b1;
-  assign hop_thr[T_CAND_ZERO] = hop_evt_cfg[HC_CAND_TO_LSB+:COUNT_W] == {COUNT_W{1'b0}};
-  assign hop_thr[T_STILL_LIM+:COUNT_W] = hop_evt_cfg[HC_STILL_N_LSB+:COUNT_W] - 1'b1;
-  assign hop_thr[T_STILL_ZERO] = hop_evt_cfg[HC_STILL_N_LSB+:COUNT_W] == {COUNT_W{1'b0}};
+  assign hop_thr[T_MOT_ON+:16] = hop_cfg_reg[HC_MOT_ON_LSB+:16];
+  assign hop_thr[T_MOT_OFF+:16] = hop_cfg_reg[HC_MOT_OFF_LSB+:16];
+  assign hop_thr[T_STILL_IN+:16] = hop_cfg_reg[HC_STILL_IN_LSB+:16];
+  assign hop_thr[T_STILL_OUT+:16] = hop_cfg_reg[HC_STILL_OUT_LSB+:16];
+  assign hop_thr[T_SWING+:7] = hop_cfg_reg[HC_SWING_LSB+:7];
+  assign hop_thr[T_CAND_LIM+:COUNT_W] = hop_cfg_reg[HC_CAND_TO_LSB+:COUNT_W] - 1'b1;
+  assign hop_thr[T_CAND_ZERO] = hop_cfg_reg[HC_CAND_TO_LSB+:COUNT_W] == {COUNT_W{1'b0}};
+  assign hop_thr[T_STILL_LIM+:COUNT_W] = hop_cfg_reg[HC_STILL_N_LSB+:COUNT_W] - 1'b1;
+  assign hop_thr[T_STILL_ZERO] = hop_cfg_reg[HC_STILL_N_LSB+:COUNT_W] == {COUNT_W{1'b0}};
 
   // Queue of hops waiting for decisions and release
   assign pop = rel_active_reg && rel_beat_reg == LAST_BEAT;
@@ -257,7 +273,7 @@ module brk_event #(
 
       always @(posedge clk) begin
         if (load) begin
-          entry_hop_reg[q] <= hop_evt_hop;
+          entry_hop_reg[q] <= hop_number_reg;
           entry_thr_reg[q] <= hop_thr;
         end
       end
