@@ -29,7 +29,6 @@ module brk_ingest_acq #(
   localparam LANES = 4;
   localparam signed [ADC_W-1:0] ADC_MIN = -(1 << (ADC_W - 1));
   localparam signed [ADC_W-1:0] ADC_MAX = (1 << (ADC_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] SUM_ZERO = 0;
 
   reg                     write_reg;
   reg                     write_bank_reg;
@@ -97,12 +96,14 @@ module brk_ingest_acq #(
         wire signed [SUM_W-1:0] lane_sample = $signed(
             {{(SUM_W - ADC_W) {data_reg[ADC_W*sum_lane+ADC_W-1]}}, data_reg[ADC_W*sum_lane+:ADC_W]}
         );
-        wire signed [SUM_W-1:0] lane_base = write_first_reg ? SUM_ZERO : sum_reg[SUM_INDEX];
+        wire signed [SUM_W-1:0] lane_total = sum_reg[SUM_INDEX] + lane_sample;
 
+        // Choose the first sample after the adder, so the select does not wait
+        // in front of the carry chain
         always @(posedge clk) begin
           if (!rst_n) sum_reg[SUM_INDEX] <= {SUM_W{1'b0}};
           else if (write_reg && (write_bank_reg == sum_bank))
-            sum_reg[SUM_INDEX] <= lane_base + lane_sample;
+            sum_reg[SUM_INDEX] <= write_first_reg ? lane_sample : lane_total;
         end
       end
     end
