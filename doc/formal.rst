@@ -1,0 +1,170 @@
+Formal proofs
+=============
+
+The proofs in ``dv/formal/`` cover the control properties that random
+simulation reaches least often: words and records that must never be lost or
+split, state machines that must never skip a step, and buffers that must never
+be read and written at once. Each proof puts one or two units in a small
+harness, drives every input freely except where a stated contract limits it,
+and keeps its history in helper registers. The harness also states the
+internal invariants that induction needs, so every proof is unbounded
+(k-induction) and none of them is a bounded model check.
+
+Run every proof with ``make formal``, or one of them with
+``make formal-fifo``, ``formal-event``, ``formal-regs``, ``formal-stream`` or
+``formal-ingest``. A proof passes only when the prover reports PASS. A failed
+induction step, an undecided proof, a missing prover or a run that leaves no
+log fails the target. Each task writes its log and any counterexample trace to
+``build/formal/<proof>_<task>/`` (``logfile.txt`` names the trace file).
+
+Results
+-------
+
+Every proof was run with ``make formal`` on a machine with two cores. The
+depth is the length of the induction, in cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Depth
+     - Time
+   * - ``fifo``, task ``flops3``
+     - ``brk_fifo``, DEPTH 3, WIDTH 4 (flops, pointer wrap below a power of 2)
+     - 3
+     - 1 s
+   * - ``fifo``, task ``flops4``
+     - ``brk_fifo``, DEPTH 4, WIDTH 4 (flops)
+     - 3
+     - 1 s
+   * - ``fifo``, task ``ram``
+     - ``brk_fifo``, DEPTH 8, WIDTH 513 (RAM and prefetch queue)
+     - 3
+     - 2 s
+   * - ``event``, tasks ``small`` and ``large``
+     - ``brk_event``, both builds
+     - 4
+     - 1 s and 2 s
+   * - ``regs``, tasks ``small`` and ``large``
+     - ``brk_regs``, both builds
+     - 3
+     - 1 s and 2 s
+   * - ``stream``, tasks ``beats256`` and ``beats512``
+     - ``brk_feat_stream``, DEPTH_BEATS 256 and 512 (512 is the small build)
+     - 8
+     - 6 s and 12 s
+   * - ``ingest``, tasks ``small`` and ``large``
+     - ``brk_ingest_desc`` with ``brk_ingest_readout``, both builds
+     - 4
+     - 14 s and 13 s
+
+The whole set takes about a minute.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - What is proved
+   * - ``fifo``
+     - A word chosen by the prover is read out at its turn with the value it
+       was written with, so no word is lost, duplicated or reordered. The count
+       steps by exactly the accepted writes and reads, never exceeds DEPTH,
+       ``full`` is high exactly at DEPTH and the head is never shown at a
+       count of zero. In the flop build ``empty`` is high exactly at a count
+       of zero. In the RAM build a stored word reaches the head within three
+       cycles. Writes to a full FIFO and reads from an empty one are left
+       free, because the FIFO drops them.
+   * - ``event``
+     - Every slot state code is legal. The held flag is high exactly in
+       CANDIDATE, STILL_CHECK and ALARM, and the alarm flag exactly in ALARM.
+       A slot is in STILL_CHECK or ALARM only after CANDIDATE and then
+       STILL_CHECK in the same generation, with no return to MONITOR or
+       MOTION since. A record enters the FIFO as four consecutive beats or not
+       at all, no beat is written to a full FIFO, the FIFO holds whole records
+       only and ``m_axis_evt_tlast`` marks the fourth beat. While
+       ``tvalid`` is high and ``tready`` low, ``tvalid``, ``tdata`` and
+       ``tlast`` hold. ``tvalid`` is low in reset.
+   * - ``regs``
+     - ``s_apb_pready`` equals ``rst_n``. ``s_apb_pslverr`` is high exactly in
+       the access phase of an access to an unmapped address, and a read of an
+       unmapped address returns zero. The address map in the harness is
+       written from the register table, not from the RTL decode.
+       ``IRQ_STATUS`` and ``ERR_STATUS`` step as old AND NOT clear OR set, so
+       a hardware set wins over a W1C clear in the same cycle, and
+       ``ERR_COUNT[0]`` restarts at 1 when an error meets its clear. The active
+       sets change only in a load cycle and then take the shadow sets as they
+       stood before that cycle's write.
+   * - ``stream``
+     - The FIFO holds whole columns plus the column being written, counted in
+       beats, and the output beat counter stays aligned with them, so
+       ``m_axis_spec_tlast`` falls on beat 130 of a column and a dropped
+       column leaves no beat. A kept column always has room for its remaining
+       words. ``drop`` pulses exactly after an open without room. The stream
+       holds while stalled, and ``tvalid`` is low in reset.
+   * - ``ingest``
+     - Descriptors follow one another in slot order from the run start (hop,
+       sample, TX, first and last fields), one for each issue. A resolved slot
+       chosen by the prover gets its own descriptor with its gap flag and
+       cause. A read-out never starts while one is active. A bank is claimed
+       from admission to the end of its read-out and is never read while it
+       is being acquired. Chirps waiting in the queue hold distinct banks that
+       have finished acquisition. The pipelined hop incrementer always
+       presents the next hop number when it is used.
+
+Contracts
+---------
+
+Where a harness limits its inputs, the limit is a contract of the unit next to
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumed
+   * - ``regs``
+     - An access phase follows a setup phase with the same address and
+       direction.
+   * - ``stream``
+     - A column arrives as the feature pass sends it: the open with bin 0, then
+       127 more bins, with any gaps.
+   * - ``ingest``
+     - The timeline starts an acquisition only in a free bank (or in the bank
+       it cuts in the same cycle) and only one at a time, aborts only the bank
+       it acquires, records a chirp only after its acquisition, acquires and
+       records nothing while the run is stopped, and keeps the descriptor
+       queue within 16 entries. ``run_start`` comes with the rise of ``run``.
+
+The timeline contract is checked in simulation by ``test-formal_sva_ingest``
+(below), not proved.
+
+Simulation
+----------
+
+``dv/formal/brk_formal_sva.sv`` holds the same properties as concurrent
+assertions and binds them into ``brk_event``, ``brk_regs``,
+``brk_feat_stream`` and ``brk_ingest``. It also asserts the ingest timeline
+contract on the real timeline. ``make test-formal_sva_ingest`` runs the ingest
+unit test with the file added. To run the assertions in another test, add the
+file to its file list after the RTL.
+
+Not proved
+----------
+
+* The order of the words inside the spectrogram FIFO's RAM. A tagged-word
+  invariant over every RAM address was written but its induction step did not
+  finish in ten minutes, so only the beat accounting above is proved and the
+  data order rests on simulation.
+* The column-buffer banks of ``brk_stft``. The engine does not wait for a
+  bank, so the rule that a bank is released before it is written again holds
+  only with the pace of ``brk_feat``. Proving it needs both units together.
+* The ring invariant of ``brk_bf`` (each slot written once per slow-time
+  sample at the right index).
+* The ingest timeline itself, the deadline and release timing of
+  ``brk_event``, the record contents and every arithmetic result.
+* ``ERR_COUNT`` counters other than class 0, which come from the same
+  generate loop.
