@@ -45,3 +45,6 @@ synth-unit:
 	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$(BUILD).f $(BUILD_DIR)/synth/$(BUILD)-$(UNIT) $(shell nproc) $(UNIT) \
 	  > $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log; exit 1; }
 	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log | head -n 20
+
+# Gate-level simulation
+include tools/gls.mk
