@@ -1,0 +1,125 @@
+Bracken-RSP gate-level simulation
+=================================
+
+The synthesized netlist of the small build runs one top-level test in the
+simulator, with the ASAP7 cell models and the macro models in
+``syn/models/``. Every register and every macro word starts unknown (X), and
+no random start state is applied. A control register that reset leaves
+unknown therefore shows up as X at the ports.
+
+
+Running it
+----------
+
+Run ``make gls-small``. The target synthesizes the small build first when
+``build/synth/small/brk_rsp.v`` is older than any RTL source, the file list,
+the synthesis script or the constraints, and reuses it otherwise. It then
+builds the case with the plant and the model, runs the netlist and ends with
+``PASS gls-small`` or ``FAIL gls-small``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``GLS_CASE``
+     - ``small_reset``
+     - Scenario in ``dv/tests/cases/`` for the small build
+   * - ``SEED``
+     - 1
+     - Simulator seed (idle ADC lanes and random sink readiness)
+
+The run folder is ``build/gls/small/``. It holds the netlist copy, the case
+folder with its expected and actual files, and the simulation log
+``sim.log``. You need ``FLOW_HOME`` set to the flow installation that holds
+the ASAP7 platform, because the cell models are read from there. A missing
+cell model, a netlist without the ``brk_rsp`` top or a run that does not end
+with the testbench's PASS fails the target.
+
+
+How the netlist is run
+----------------------
+
+The netlist's top module is renamed ``brk_rsp_gates`` in the copy. The shell
+``dv/gls/brk_rsp_gls.sv`` takes the name ``brk_rsp`` and the build parameters
+and instantiates the netlist, so ``tb_rsp`` and the bound port checker
+``brk_rsp_sva`` attach to it unchanged. The cell models run without their
+timing paths and checks, so the netlist simulates with zero delay. The unit
+checkers of ``rtl/brk_checkers.f`` are left out, because the modules they
+bind to are flattened away.
+
+Synthesis removes the observation wires (``obs_ring_*``, ``obs_cv_*``,
+``obs_hp_*`` and ``chirp_done_*``). The shell drives them idle, and the
+target empties their expected files in its copy of the case, because the
+testbench has no option to turn those scoreboards off. Only the port streams
+are compared on the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - On the netlist
+   * - Records, columns and final status against the model
+     - Compared
+   * - Decision latency of each hop's first record
+     - Compared
+   * - Port checker (reset quiet, ``a_known``, APB ready, stream holding,
+       ``tlast`` placement)
+     - Compared
+   * - Ring samples, channel vectors, hop power, chirp descriptors and the
+       chirp latency
+     - Not compared (observation wires removed)
+
+Known control outputs
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gls/brk_rsp_known.sv`` samples ``s_apb_pready``, ``s_apb_pslverr``,
+``m_axis_evt_tvalid``, ``m_axis_evt_tlast``, ``m_axis_spec_tvalid``,
+``m_axis_spec_tlast`` and ``irq`` in the middle of every cycle with ``rst_n``
+high. It starts with the first cycle after each release of reset, so the
+mid-run reset of ``small_reset`` is covered as well. An X or Z on any of them
+is an error. At the end it prints, for each output, the cycles in which it was
+unknown and the power-on reset edge after which it became known. The target
+fails unless the summary line reports every output known.
+
+
+Results
+-------
+
+The RTL changed between the runs, so each row names the netlist it ran on by
+its size. Every netlist had 2 ``fakeram_256x64`` and 26
+``fakeregfile_128x64`` macros. Run times are for the simulation alone on a
+shared eight-core machine, and they vary with its load. Synthesis, when it is
+needed, adds about a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Netlist (cells, registers)
+     - Compared on the ports
+     - Result
+     - Simulation time
+   * - ``small_reset`` (default)
+     - 178,915 and 51,133
+     - 2 records, 1 column, status, decision latency of 1 hop
+     - PASS
+     - 151 s
+   * - ``small_reset`` (default)
+     - 177,627 and 50,439
+     - As above
+     - PASS
+     - 81 s
+   * - ``small_faults``
+     - 178,087 and 50,757
+     - 8 records, 4 columns, status (``ERR_STATUS`` 0x2F, ``IRQ_STATUS``
+       0x9), decision latency of 4 hops
+     - PASS
+     - 168 s
+
+In every run the seven control outputs were known from the first reset edge
+on and never unknown in a cycle out of reset (114,364 cycles for
+``small_reset``, across both of its resets, and 157,005 for
+``small_faults``). The ``ID`` read in the first cycle after the mid-run reset
+of ``small_reset`` returned the ID value on the netlist.
