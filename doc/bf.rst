@@ -34,13 +34,13 @@ before the sample arrives.
      - 72
      - 40
    * - ``chirp_done`` of the last ramp to ``sample_valid``, queue empty
-     - S (8C + 8) + 22
-     - 598
-     - 102
+     - S (8C + 8) + 24
+     - 600
+     - 104
    * - Start of one queued sample to the start of the next
-     - S (8C + 8) + 21
-     - 597
-     - 101
+     - S (8C + 8) + 23
+     - 599
+     - 103
 
 The figures of the second row are measured by ``make test-bf_large`` and
 ``make test-bf_small``, which check every sample that found the beamformer
@@ -72,33 +72,38 @@ schedule, and the slot's last step carries the ring write.
    * - 2
      - Absolute bin r0 + j and the span test; table data
    * - 3
-     - Read decision; A K partial products
+     - Read decision; byte products of A and K
    * - 4
-     - ``cv_rd_en`` and ``cv_rd_addr``
+     - ``cv_rd_en`` and ``cv_rd_addr``; the four A K products
    * - 6
-     - RNE(A K, 14); channel vector on ``cv_rd_data``
+     - High field of A K; channel vector on ``cv_rd_data``
    * - 7
-     - Coefficient with the sign (-1)^r; channel vector registered, zero for
-       a bin that was not read
+     - RNE(A K, 14) with the sign (-1)^r; channel vector registered, zero
+       for a bin that was not read
    * - 8
-     - Eight partial products
+     - Nibble products of the data halves
    * - 9
-     - Term in a 24-bit low field with its carries and a high field
+     - Eight half products
    * - 10
-     - Accumulator low field
+     - Four products joined above their low 12 bits; low 12 bits of the
+       term
    * - 11
-     - Accumulator high field; sum of the slot taken on its last step
+     - Term in a 24-bit low field with its carries and a high field
    * - 12
-     - RNE(acc, 17) on the low 24 bits of the quotient
+     - Accumulator low field
    * - 13
-     - Saturation to 24 bits
+     - Accumulator high field; sum of the slot taken on its last step
    * - 14
-     - Ring write and ``obs_ring_*``
+     - RNE(acc, 17) on the low 24 bits of the quotient
+   * - 15
+     - Saturation to 24 bits
    * - 16
+     - Ring write and ``obs_ring_*``
+   * - 18
      - Fill count, hop maximum, generation and centroid updated
-   * - 19
-     - Largest of the slot's eight hop maxima updated
    * - 21
+     - Largest of the slot's eight hop maxima updated
+   * - 23
      - ``sample_valid``, and ``hop_valid`` with ``slot_info`` after the hop's
        last sample (last slot only)
 
@@ -107,14 +112,24 @@ Arithmetic splits
 
 The coefficient of channels 4 to 7 in the large build is a 16 x 16 complex
 multiply of A and K, added in a 14-bit fraction field and a 16-bit high
-field. Channels 0 to 3, and every channel of the small build, read K(0),
-which is exactly 16384, so the same pipeline passes A through unchanged.
+field. Each of its four real products is formed from four 8 x 8 byte
+products, which are added at their weights in the next cycle. Channels 0 to
+3, and every channel of the small build, read K(0), which is exactly 16384,
+so the same pipeline passes A through unchanged.
 
 Each 24-bit channel-vector part is split into a 12-bit unsigned low half and
-a 12-bit signed high half, so no multiplier is wider than 16 x 16. The four
-partial products of a part are added in a 24-bit low field and a high field.
-The accumulator is 48 bits per part, held as two 24-bit halves with the carry
-of the low half added to the high half one cycle later. The rounding adds its
+a 12-bit signed high half, and each half is multiplied by the four nibbles of
+the coefficient part (the top one signed), so no multiplier is wider than
+13 x 5. The nibble products are added into half products one cycle later.
+The two half products of a real product are then joined above their low 12
+bits, while the low 12 bits of the two products of a term are added or
+subtracted directly, so the term stage adds 14-bit low fields. The low field
+of the real part is a signed difference, so its carries are sign-extended
+into the high field. The accumulator is 48 bits per part, held as two 24-bit
+halves with the carry of the low half added to the high half one cycle later.
+The first step of a slot loads the term into the low half, and the high half
+is cleared as that step enters the stage before it, so the step flag never
+sits in front of an adder. The rounding adds its
 increment to the low 24 bits of the quotient and its carry to the 7 upper
 bits in the next cycle. No adder is wider than 24 bits.
 

@@ -34,7 +34,7 @@ module brk_bf_checker #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
-  localparam SAMPLE_CYCLES = NUM_SLOTS * BF_SLOT_CYCLES + 21;
+  localparam SAMPLE_CYCLES = NUM_SLOTS * BF_SLOT_CYCLES + 23;
 
   // Track the protocol and the rings
   logic              read_seen;

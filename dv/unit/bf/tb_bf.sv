@@ -12,7 +12,7 @@ module tb_bf #(
 
   localparam CV_WORDS = NUM_CH * NUM_BINS;
   localparam RING_WORDS = NUM_SLOTS * STFT_N;
-  localparam SAMPLE_LATENCY = NUM_SLOTS * BF_SLOT_CYCLES + 22;
+  localparam SAMPLE_LATENCY = NUM_SLOTS * BF_SLOT_CYCLES + 24;
   localparam WATCHDOG_CYCLES = 1_000_000;
   localparam [47:0] POISON = 48'hBAD0_0BAD_0BAD;
   localparam MAX_REPORTS = 12;
