@@ -7,12 +7,12 @@ split, state machines that must never skip a step, and buffers that must never
 be read and written at once. Each proof puts one or two units in a small
 harness, drives every input freely except where a stated contract limits it,
 and keeps its history in helper registers. The harness also states the
-internal invariants that induction needs, so every proof is unbounded
-(k-induction) and none of them is a bounded model check.
+internal invariants that induction needs, so every proof but one is unbounded
+(k-induction). The beamformer proof is a bounded model check from reset.
 
-Run every proof with ``make formal``, or one of them with
-``make formal-fifo``, ``formal-event``, ``formal-regs``, ``formal-stream`` or
-``formal-ingest``. A proof passes only when the prover reports PASS. A failed
+Run every proof with ``make formal``, or one of them with ``make formal-fifo``,
+``formal-event``, ``formal-regs``, ``formal-stream``, ``formal-ingest`` or
+``formal-bf``. A proof passes only when the prover reports PASS. A failed
 induction step, an undecided proof, a missing prover or a run that leaves no
 log fails the target. Each task writes its log and any counterexample trace to
 ``build/formal/<proof>_<task>/`` (``logfile.txt`` names the trace file).
@@ -20,8 +20,9 @@ log fails the target. Each task writes its log and any counterexample trace to
 Results
 -------
 
-Every proof was run with ``make formal`` on a machine with two cores. The
-depth is the length of the induction, in cycles.
+Every proof was run with ``make formal`` on a machine with two cores, shared
+with other jobs. The depth is the length of the induction in cycles, or for
+``bf`` the bound of the check.
 
 .. list-table::
    :header-rows: 1
@@ -58,8 +59,17 @@ depth is the length of the induction, in cycles.
      - ``brk_ingest_desc`` with ``brk_ingest_readout``, both builds
      - 4
      - 14 s and 13 s
+   * - ``bf``, task ``bmc``
+     - ``brk_bf``, small build, multiply-accumulate results and coefficients
+       cut to free values
+     - 110, bounded
+     - 26 s to 36 s
+   * - ``bf``, task ``cover``
+     - the same, showing that a whole slow-time sample ends within the bound
+     - 110
+     - 45 s to 66 s
 
-The whole set takes about a minute.
+The whole set takes one to three minutes.
 
 Properties
 ----------
@@ -114,6 +124,13 @@ Properties
        is being acquired. Chirps waiting in the queue hold distinct banks that
        have finished acquisition. The pipelined hop incrementer always
        presents the next hop number when it is used.
+   * - ``bf``
+     - Within 110 cycles of reset, which holds the first slow-time sample
+       (it ends at cycle 106 at the earliest), each slot's ring is written
+       exactly once per sample, in slot order, at index slot x 128 + hop
+       mod 8 x 16 + sample, no ring write falls outside a running sample and
+       ``sample_valid`` follows the write of the last slot. The datapath is cut
+       because the property does not depend on the values.
 
 Contracts
 ---------
@@ -132,6 +149,9 @@ it.
    * - ``stream``
      - A column arrives as the feature pass sends it: the open with bin 0, then
        127 more bins, with any gaps.
+   * - ``bf``
+     - A run starts only while the beamformer is idle, as the register file
+       starts it.
    * - ``ingest``
      - The timeline starts an acquisition only in a free bank (or in the bank
        it cuts in the same cycle) and only one at a time, aborts only the bank
@@ -147,7 +167,8 @@ Simulation
 
 ``dv/formal/brk_formal_sva.sv`` holds the same properties as concurrent
 assertions and binds them into ``brk_event``, ``brk_regs``,
-``brk_feat_stream`` and ``brk_ingest``. It also asserts the ingest timeline
+``brk_feat_stream``, ``brk_ingest`` and ``brk_bf``. The beamformer assertions
+hold over every sample of a test, beyond the bound of the proof. It also asserts the ingest timeline
 contract on the real timeline. ``make test-formal_sva_ingest`` runs the ingest
 unit test with the file added. To run the assertions in another test, add the
 file to its file list after the RTL.
@@ -162,8 +183,9 @@ Not proved
 * The column-buffer banks of ``brk_stft``. The engine does not wait for a
   bank, so the rule that a bank is released before it is written again holds
   only with the pace of ``brk_feat``. Proving it needs both units together.
-* The ring invariant of ``brk_bf`` (each slot written once per slow-time
-  sample at the right index).
+* The ring invariant of ``brk_bf`` beyond the first sample after reset. An
+  unbounded proof needs invariants over the multiply-accumulate pipeline,
+  which were not written.
 * The ingest timeline itself, the deadline and release timing of
   ``brk_event``, the record contents and every arithmetic result.
 * ``ERR_COUNT`` counters other than class 0, which come from the same

@@ -355,3 +355,71 @@ bind brk_ingest brk_ingest_formal_sva #(
     .queued        (u_desc.count_reg),
     .write_count   (u_desc.write_count)
 );
+
+// Check that each slot's ring is written once per slow-time sample at its index
+module brk_bf_formal_sva #(
+    parameter NUM_SLOTS = 8,
+    parameter SLOT_W    = $clog2(NUM_SLOTS)
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              run_start,
+    input wire              sample_start,
+    input wire [       2:0] start_hop,
+    input wire [       3:0] start_sample,
+    input wire              ring_wr,
+    input wire [SLOT_W+6:0] ring_addr,
+    input wire              sample_valid
+);
+
+  localparam [SLOT_W:0] SLOTS = NUM_SLOTS[SLOT_W:0];
+
+  // Count the ring writes of the running sample
+  reg            active_reg;
+  reg [SLOT_W:0] written_reg;
+  reg [     2:0] hop_reg;
+  reg [     3:0] sample_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      active_reg  <= 1'b0;
+      written_reg <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      if (sample_valid) active_reg <= 1'b0;
+      if (sample_start) begin
+        active_reg  <= 1'b1;
+        written_reg <= {(SLOT_W + 1) {1'b0}};
+        hop_reg     <= start_hop;
+        sample_reg  <= start_sample;
+      end else if (ring_wr) begin
+        written_reg <= written_reg + 1'b1;
+      end
+    end
+  end
+
+  f_ring_write :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+      ring_wr |-> active_reg && written_reg < SLOTS &&
+          ring_addr == {written_reg[SLOT_W-1:0], hop_reg, sample_reg})
+  else $error("ring write at %h outside its slot order (slot %0d of the sample)", ring_addr, written_reg);
+
+  f_sample_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+      sample_valid |-> active_reg && written_reg == SLOTS)
+  else $error("sample ended after %0d ring writes", written_reg);
+
+endmodule
+
+bind brk_bf brk_bf_formal_sva #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_brk_bf_formal_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .run_start   (run_start),
+    .sample_start(sample_start),
+    .start_hop   (queue_head[2:0]),
+    .start_sample(queue_head[HOP_W+:4]),
+    .ring_wr     (obs_ring_valid),
+    .ring_addr   (obs_ring_addr),
+    .sample_valid(sample_valid)
+);
