@@ -37,7 +37,7 @@ $work/power_gate.v
 $work/power_miter.sv
 END
   echo "== sby $name: brk_clutter_power, BIN_W $bin_width"
-  diff "$ROOT/rtl" "$tree/rtl" | grep '^[<>]' | sed 's/^/   /'
+  diff "$ROOT/rtl/brk_clutter_power.v" "$tree/rtl/brk_clutter_power.v" | grep '^[<>]' | sed 's/^/   /'
   if (cd "$work" && sby -f "$name.sby" > "$name.log" 2>&1) && grep -q "DONE (PASS" "$work/$name.log"; then
     echo "   proved equivalent"
     return 0

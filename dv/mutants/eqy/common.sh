@@ -46,7 +46,7 @@ prove() {
 
   # Run eqy and accept only a full proof
   echo "== eqy $name: $top"
-  diff "$ROOT/rtl" "$tree/rtl" | grep '^[<>]' | sed 's/^/   /'
+  for file in $design; do diff "$ROOT/rtl/$file" "$tree/rtl/$file" | grep '^[<>]' | sed 's/^/   /'; done
   if eqy -j "$(nproc)" -d "$work/run" "$work/$name.eqy" > "$work/$name.log" 2>&1 &&
     grep -q "DONE (PASS" "$work/$name.log"; then
     echo "   proved equivalent"
