@@ -13,8 +13,8 @@ TESTS :=
 -include dv/tb/tests.mk
 -include $(filter-out dv/tb/tests.mk,$(sort $(wildcard dv/*/tests.mk dv/tb/*.mk dv/unit/*/tests.mk)))
 
-# Proofs and coverage
--include dv/formal/formal.mk dv/cov/cov.mk
+# Proofs (coverage comes in with its test fragment)
+-include dv/formal/formal.mk
 
 .PHONY: all lint elab test synth mutants lint-illegal elab-illegal
 
