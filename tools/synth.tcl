@@ -1,7 +1,9 @@
 # Synthesis of one build of brk_rsp
 #
 # Arguments: file list, output folder, threads, top module (brk_rsp unless
-# given). The Liberty files come from the
+# given). The goal is speed unless SYNTH_GOAL says otherwise, because the
+# balanced goal gives back every picosecond its layout estimate spares for
+# area, which leaves the plain timing report negative. The Liberty files come from the
 # environment variable SYNTH_LIBS (cells first, macros last, because the first
 # library sets the time unit).
 
@@ -41,7 +43,8 @@ read_sdc syn/constraints.sdc
 
 # Build
 set_thread_count $threads
-synthesize -effort 2 -stages $out_dir/stages
+set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "speed"}]
+synthesize -effort 2 -goal $goal -stages $out_dir/stages
 
 # Report
 report_worst_slack -max

@@ -48,3 +48,4 @@ synth-unit:
 
 # Gate-level simulation
 include tools/gls.mk
+
