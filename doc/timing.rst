@@ -14,17 +14,21 @@ to ``build/synth/<build>/``. The log ends with the worst setup slack, the
 total negative slack, the ten worst endpoints and the full report of the
 three worst paths, followed by the area, the memories and the cell usage.
 
-Two slack figures are given, and you should read both:
+Synthesis runs with the speed goal. With the balanced goal it gives back for
+area every picosecond that its layout estimate spares, and the plain timing
+report of that netlist, which leaves nets of high fan-out unbuffered, then
+shows paths of up to -280 ps in the small build. The speed goal keeps the
+plain report positive at about 5% more area.
 
-* The layout estimate (the summary note of the run) counts the buffers that
-  layout adds on nets of high fan-out.
+Two slack figures are given:
+
+* The layout estimate (the summary note of the run) counts the wires, the
+  clock tree and the buffers that layout adds on nets of high fan-out.
 * The worst setup slack is the timing of the netlist as written, with ideal
-  clocks and wire loads from the fan-out alone. No net is buffered there, so
-  a register that drives some 50 multiplier rows adds several hundred
-  picoseconds to its paths.
+  clocks.
 
-A build closes timing when both figures are zero or positive. Synthesis does
-not time hold, so no hold figure is given here.
+Synthesis does not time hold. Hold is timed after placement (``make pnr``),
+which is not yet run, so no hold figure is given here.
 
 Results
 -------
@@ -36,32 +40,30 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 178,800
-     - 221,217
+     - 196,751
+     - 242,615
    * - Registers
      - 51,095
      - 60,718
    * - Area in um^2, macros included
-     - 36,972
-     - 59,939
+     - 38,701
+     - 62,188
    * - Macros
-     - 28 (2 x 256x64, 26 x 128x64 register files)
-     - 86 (4 x 256x64, 82 x 128x64 register files)
-   * - Slack by the layout estimate
-     - -7 ps
-     - +22 ps
-   * - Worst setup slack
-     - -280 ps
-     - -133 ps
-   * - Total negative setup slack
-     - -23,421 ps
-     - -5,443 ps
+     - 28 (2 x 256x64 RAM, 26 x 128x64 register files)
+     - 86 (4 x 256x64 RAM, 82 x 128x64 register files)
+   * - Shortest period by the layout estimate
+     - 1,043 ps
+     - 1,063 ps
+   * - Worst setup slack at 1,666 ps
+     - +325 ps
+     - +2 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
 
-The small build misses the layout estimate by 7 ps on the 24-bit low half of
-the hop-power pair sum, which synthesis builds as a ripple carry chain.
+The large build's worst path runs from the column engine's sample counter to
+the read address of the eight ring macros, a net that the plain report leaves
+unbuffered. It meets the clock by 2 ps there.
 
 The chirp latency is 1,062 cycles in the small build and 2,093 in the large
 one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
@@ -109,67 +111,3 @@ top-level tests compare them bit-exact with the model.
    * - ``brk_ingest_acq``
      - The first-sample select comes after the lane-sum adder
      - None
-
-Open paths
-----------
-
-The paths below still show negative setup slack. The figures come from the
-netlists that ``make synth-small`` and ``make synth-large`` write, timed
-again with the same constraints for every endpoint rather than the ten that
-the log lists. That timing leaves the widest nets unbuffered, so the paths of
-the hop-end event to the tracker show a lower slack than the log's worst.
-
-Most of these paths start at a register that drives the rows of several
-multipliers, and much of their delay lies in the unbuffered net. The others
-are 24-bit carry chains that synthesis builds as ripple adders to save area.
-Their slack moves by 100 ps and more from one run to the next, because
-synthesis trades the time that it expects to spare for area.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Small build
-     - Large build
-   * - Angle step, steering weight and channel vector to the half products
-     - -280 ps
-     - -133 ps
-   * - Lane sums of the sample acquisition
-     - -231 ps
-     - -97 ps
-   * - Read-out window table to the byte products
-     - -170 ps
-     - met
-   * - Hop-power sums
-     - -136 ps
-     - -22 ps
-   * - Column window table and scaled sample to the byte products
-     - -134 ps
-     - -69 ps
-   * - Moment products
-     - -109 ps
-     - -26 ps
-   * - CFAR window sum
-     - -99 ps
-     - -55 ps
-   * - Angle step, beam magnitude to the square's half products
-     - -85 ps
-     - -104 ps
-   * - FFT twiddle table register to the byte products
-     - -83 ps
-     - -70 ps
-   * - FFT delay line write from the stage index
-     - -76 ps
-     - met
-   * - Column power, FFT output to the cross products
-     - -63 ps
-     - -97 ps
-   * - Beamformer coefficient to the byte products
-     - -46 ps
-     - -42 ps
-   * - Timeline age from ``adc_tx_index``
-     - -40 ps
-     - -101 ps
-   * - Tracker phase and hop settings from ``adc_tx_index``
-     - met
-     - -170 ps
