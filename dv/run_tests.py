@@ -2,10 +2,12 @@
 """Run registered make test targets and print one summary line."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 
@@ -21,6 +23,7 @@ def main():
     parser.add_argument("--known", type=Path, required=True)
     parser.add_argument("--log-dir", type=Path, default=Path("build/logs"))
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -33,11 +36,10 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    for name in args.tests:
+    def run_one(name):
         target = f"test-{name}"
         log = args.log_dir / f"{name}.log"
         start = time.time()
-        print(f"-- {target} ...", flush=True)
         try:
             with log.open("w") as handle:
                 result = subprocess.run(["make", "--no-print-directory", target],
@@ -48,20 +50,26 @@ def main():
             ok = False
             with log.open("a") as handle:
                 handle.write(f"\nwall-clock limit of {args.timeout} s reached\n")
-        took = time.time() - start
-        if ok:
-            passed.append(name)
-            if target in known:
-                print(f"   pass  ({took:.0f} s), listed as a known issue: remove it from the list")
+        return name, ok, time.time() - start, log
+
+    # Run the tests side by side and report each as it ends
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, name) for name in args.tests]
+        for future in as_completed(futures):
+            name, ok, took, log = future.result()
+            target = f"test-{name}"
+            if ok:
+                passed.append(name)
+                note = ", listed as a known issue: remove it from the list" if target in known else ""
+                print(f"   pass  {target} ({took:.0f} s){note}", flush=True)
             else:
-                print(f"   pass  ({took:.0f} s)")
-        else:
-            failed.append(name)
-            tail = log.read_text(errors="replace").splitlines()[-15:]
-            print(f"   FAIL  ({took:.0f} s), log {log}")
-            for line in tail:
-                print(f"   | {line}")
-            (known_failed if target in known else unexpected).append(name)
+                failed.append(name)
+                tail = log.read_text(errors="replace").splitlines()[-15:]
+                listed = " (listed as a known issue)" if target in known else ""
+                print(f"   FAIL  {target} ({took:.0f} s){listed}, log {log}", flush=True)
+                for line in tail:
+                    print(f"   | {line}")
+                (known_failed if target in known else unexpected).append(name)
 
     print()
     if known_failed:
