@@ -130,13 +130,15 @@ def draw(args):
         if unit not in units:
             units.append(unit)
     chosen = {"control": [], "data": []}
-    while any(len(chosen[kind]) < args.count // 2 and any(queues.get((u, kind)) for u in units)
+    wanted = {"control": args.count // 2 if args.control is None else args.control,
+              "data": args.count // 2 if args.data is None else args.data}
+    while any(len(chosen[kind]) < wanted[kind] and any(queues.get((u, kind)) for u in units)
               for kind in chosen):
         for unit in units:
             for kind in ("control", "data"):
-                if len(chosen[kind]) < args.count // 2 and queues.get((unit, kind)):
+                if len(chosen[kind]) < wanted[kind] and queues.get((unit, kind)):
                     chosen[kind].append(queues[(unit, kind)].pop(0))
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for unit, kind, file, number in chosen["control"] + chosen["data"]:
         text = (ROOT / file).read_text().splitlines()[int(number) - 1]
         new = mutate(text, next_id)
@@ -223,6 +225,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--control", type=int)
+    draw_parser.add_argument("--data", type=int)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--only", nargs="*")
