@@ -5,8 +5,8 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
 cases R2-1 to R2-5. The table keeps each failing case, its severity, the fix
-now in the specification, and the test or run that covers it. A finding whose
-test has not yet run says so.
+now in the specification, and the test or run that covers it. Every test
+named here runs in ``make test`` and passes.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,8 @@ test has not yet run says so.
      - Serious
      - A start takes effect only when the pipeline is idle (``STATUS.BUSY``
        low, ``START_PENDING`` while waiting).
-     - ``test-small_enable_toggle``, not yet run
+     - ``test-top-dr-enable-restart`` (stop two cycles after a hop's last
+       sample, restart at once), ``test-top-small-enable``
    * - DR-2
      - An occupant falls and lies still. The background absorbs the body,
        CFAR stops detecting it, and the death counter frees the slot during
@@ -34,7 +35,8 @@ test has not yet run says so.
      - Serious
      - A slot in CANDIDATE, STILL_CHECK or ALARM is held: the tracker keeps
        its position and never kills or reuses it.
-     - Tracker not built yet; planned ``test-large_fall_held``
+     - ``test-top-large-fall-held`` (both slots held through stillness,
+       alarm), ``test-track_large`` (held slots)
    * - DR-3
      - A slot with an empty or partly filled ring gives total energy 0, a 0/0
        centroid and envelopes at the most negative bin, which reads as a
@@ -43,7 +45,8 @@ test has not yet run says so.
      - A column is valid only with a full window of the slot's generation.
        Invalid columns give neutral features and never move the state. Zero
        energy gives zero velocity.
-     - ``test-feat_unit`` (invalid and zero columns), not yet run
+     - ``test-top-dr-partial-ring`` (a slot made live mid-run stays neutral
+       until its window is full), ``test-feat_large``
    * - DR-4
      - Large build, TX0 ramp of a slow-time sample missing, TX1 ramp good. The
        beamformer combines the previous sample's TX0 vectors with this TX1
@@ -51,7 +54,7 @@ test has not yet run says so.
      - Serious
      - A slow-time sample is a gap when either ramp is a gap (PAIR_GAP). A hop
        whose last sample is a gap gets no tracker update.
-     - ``test-large_pair_gap``, not yet run
+     - ``test-top-dr-tx0-missing``, ``test-top-large-pair-gap``
    * - DR-5
      - The timeline anchored on the last accepted strobe, so after one
        missing strobe every later strobe fell outside its window. A
@@ -61,7 +64,8 @@ test has not yet run says so.
      - The timeline free-runs on the spacing and is re-centred by each
        accepted strobe. Any strobe or the close of the next window cuts an
        acquisition short. Agreeing stray strobes re-anchor it.
-     - ``test-small_faults``, ``test-ingest_unit``, not yet run
+     - ``test-top-small-faults``, ``test-top-small-reanchor``,
+       ``test-ingest_large``
    * - DR-6
      - The track table was swapped at the hop-end event while the beamformer
        also waited for the pending table. Two swap points made the model
@@ -71,7 +75,8 @@ test has not yet run says so.
      - One swap point, when the beamformer starts a hop's first sample,
        gated on the tracker's, the column engine's and the centroids' work
        of the previous hop.
-     - ``test-small_slot_reprogram``, not yet run
+     - ``test-top-dr-slot-reprogram``, ``test-top-small-slot-move``,
+       swap handshake assertions in ``rtl/brk_bf_checker.sv``
    * - DR-7
      - A slot reused by a weak newcomer kept the previous occupant's swing
        history, event state, hop maxima and TX1 centroid, giving a false
@@ -79,54 +84,61 @@ test has not yet run says so.
      - Serious
      - A per-slot generation number advances on birth, death and
        reprogramming, and every unit clears its own state of the slot.
-     - ``test-small_slot_reprogram``, ``test-bf_unit``, not yet run
+     - ``test-top-dr-slot-reprogram``, ``test-top-trk-small-reuse``,
+       ``test-bf_large``
    * - DR-8
      - At one sample set every 30 cycles a large-build hop is 491,520 cycles,
        so an RTL fall scenario of 160 hops is far beyond any test budget.
      - Serious
      - RTL tests drive one sample set a cycle with a short ramp spacing, and
        full-length scenarios run through the model.
-     - Every top-level test has a cycle budget; not yet run
+     - Every top-level test drives one sample set a cycle and has a cycle
+       watchdog; full-length runs go through the model
+       (``make model-full-length``)
    * - DR-9
      - With two column banks the third column overwrites the one the feature
        pass is still reading.
      - Minor
      - Three column banks.
-     - Bank-ownership assertion in the column engine's checker, not yet run
+     - ``test-top-large-eight-slots`` (all slots live, columns back to
+       back) with the bank assertions of ``rtl/brk_stft_checker.sv``
    * - DR-10
      - A 40-bit hop-power word needs a pre-shift that zeroes lanes near the
        noise floor.
      - Minor
      - 56-bit hop-power words.
-     - ``test-clutter_unit``, not yet run
+     - ``test-clutter_large`` and the hop-power comparison of every
+       top-level test
    * - DR-11
      - At short ramp spacing the hop-end event reached the tracker, features
        and events after the next hop's load, so a mid-hop threshold write
        applied to its own hop.
      - Minor
      - Each hop uses the set loaded for it, carried with its hop-end event.
-     - ``test-small_thresholds``, not yet run
+     - ``test-top-small-thresholds``, ``test-top-dr-thresholds-short`` (at
+       the minimum spacing, writes in the load cycle)
    * - R2-1
      - One scatterer at the centre of a slot's span. Hann-windowed range bins
        next to the peak have opposite sign, so the span sum A - A/2 - A/2
        cancels the target.
      - Serious
      - The span sum alternates sign with the absolute range bin.
-     - ``test-bf_unit`` (span gain), not yet run
+     - ``test-top-r2-centre-span`` (ring gain against a float64 coherent
+       sum)
    * - R2-2
      - A candidate fall, then a front-end outage. Every sample is a zero gap,
        the columns have zero energy, the stillness timer runs out and an
        alarm is raised without any observation.
      - Serious
      - A column with more gap samples than ``GAP_LIMIT`` is invalid.
-     - ``test-small_outage``, not yet run
+     - ``test-top-r2-outage``
    * - R2-3
      - A still target between two angle bins. With steering phase referenced
        to channel 0, each change of angle bin steps the ring phase by up to
        157 degrees and spreads a single Doppler line.
      - Serious
      - Steering weights are referenced to the array centre.
-     - ``test-bf_unit`` (angle change), not yet run
+     - ``test-top-r2-angle-change`` (small build only)
    * - R2-4
      - A person sits still. Receiver noise is flat over the column, its 10%
        envelope is near -5 m/s and enters the swing history, so a later arm
@@ -134,7 +146,7 @@ test has not yet run says so.
      - Serious
      - Columns below ``FLOOR`` give zero centroid and envelopes and push zero
        into the history.
-     - ``test-feat_unit`` (floor), not yet run
+     - ``test-top-r2-sit-arm``
    * - R2-5
      - The tracker read the held flags while the event unit was still
        deciding the hop, so a slot entering candidate fall in the hop its
@@ -142,4 +154,58 @@ test has not yet run says so.
      - Serious
      - The tracker's association for hop h waits for hop h's decisions and
        uses the held flags after them.
-     - Tracker not built yet; planned ``test-track_unit``
+     - ``test-top-r2-held-miss``, ``test-track_large``
+
+Findings of verification
+------------------------
+
+Verification of the RTL against the model found the faults below. Each was
+fixed at its cause, and the test that found it now passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 30 20
+
+   * - No.
+     - Failing case
+     - Resolution
+     - Test
+   * - V-1
+     - With the power of a column under the outer taper of the window (a
+       still occupant, then an arm movement in the newest hop), the column
+       peak was only a few thousand units after the fixed 14-bit rounding,
+       and a bin 34 dB below it was 1.0 dB off float64.
+     - The column shift follows the energy of the windowed input, and the
+       column carries the scale g = 2e + s (specification changed).
+     - ``test-top-r2-sit-arm``, ``test-model-parseval``
+   * - V-2
+     - The feature pass took the shift of a column's moments from the
+       previous column's exponent when the column engine signalled the end of
+       the column a few cycles after its last bin. The total overflowed, and
+       both envelopes fell at -14 bins.
+     - The preparation of a column waits until both its sums and its column
+       information are in.
+     - ``test-top-small-thresholds``
+   * - V-3
+     - Enable cleared between a hop's end and the next hop: the tracker kept
+       a table waiting for a swap that never came and reported busy forever,
+       so the next start never took effect.
+     - A table waiting for its swap does not count as busy.
+     - ``test-top-dr-enable-restart``
+   * - V-4
+     - A tentative slot showed its position in the track table, so the
+       beamformer and the records used it before the slot was live.
+     - A slot that is not live holds range start 0, span 1 and angle 0
+       (specification states it).
+     - ``test-top-trk-small-two``, ``test-top-large-trk-occupants``
+   * - V-5
+     - A live slot that died and was claimed again in one tracker run kept
+       its generation, so the newcomer inherited the swing history and event
+       state.
+     - The swap gives such a slot a new generation.
+     - ``test-top-trk-small-reuse``
+   * - V-6
+     - Started from unknown register values, the column engine's frame-start
+       flags were unknown while idle and reached the FFT core's control.
+     - The flags are reset and qualified by their valid bit.
+     - ``test-top-small-static-x``
