@@ -2,46 +2,78 @@
 
 Bracken-RSP is a radar signal processor for contactless fall sensors. It sits
 between the four ADC lanes of a 60 GHz FMCW front end and the sensor's CPU,
-computes range profiles, removes static clutter, beamforms up to eight track
-slots, keeps a 128-point micro-Doppler spectrogram per slot and releases a
-fall decision a fixed number of cycles after every 3.2 ms hop.
+computes range profiles, removes static clutter, tracks and beamforms up to
+eight occupants, keeps a 128-point micro-Doppler spectrogram per occupant and
+releases a fall decision a fixed number of cycles after every 3.2 ms hop.
 
 ```
 ADC lanes ──► ingest ──► range FFT ──► clutter ──► channel vectors ──┬──► beamformer ──► rings ──► STFT ──► features ──► events ──► m_axis_evt, irq
-                timeline, window         background      hop power ──► tracker ──► track table ──┘                          └──► m_axis_spec
-s_apb ──► registers: shadow and active sets, status, counters
+              timeline,   two lanes     background     hop power ──► tracker ──► track table ──┘                  │ centroids      └──► m_axis_spec
+              window      per frame                                                  ▲                            │
+s_apb ──► registers: shadow and active sets, status, counters                        └────────────────────────────┘
 ```
 
-## Builds
+## Features
 
-| Parameter set | TX x RX | Samples per ramp | Range bins | Track slots |
+- Two builds from one RTL: large (2 TX x 4 RX, 512 samples, 256 range bins,
+  8 track slots) and small (1 TX x 4 RX, 256 samples, 128 range bins, 2 track
+  slots). Any other parameter set stops elaboration with a message.
+- Ramp timeline that free-runs on the ramp spacing, re-centred by each
+  accepted strobe, with missing, early, wrong-TX, cut-short and overrun ramps
+  kept as gaps in their slow-time positions, and re-anchoring after a
+  restarted sequence.
+- Radix-2² single-path delay feedback FFTs with convergent rounding, a
+  two-for-one real range FFT, exponential clutter filter (alpha 2^-4 to
+  2^-10), 56-bit hop power.
+- CA-CFAR tracker with an angle FFT, gated nearest association, birth and
+  death counts, manual slots and held slots; per-slot generation numbers.
+- Beamformer with centre-referenced steering and the TX1 phase correction by
+  each slot's Doppler centroid.
+- Block-floating-point STFT with the column scaled by its input energy,
+  features (energies, centroid, spread, 10% and 90% envelopes, swing) and a
+  fall state machine with hysteresis and timers in hops.
+- APB4 registers with shadow sets applied at hop boundaries, AXI4-Stream
+  record and column streams that drop whole items instead of stalling, one
+  interrupt.
+
+## Measured results
+
+| Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
-| Large: `NUM_TX=2, SAMPLES_PER_RAMP=512, NUM_SLOTS=8` | 2 x 4 | 512 | 256 (9.6 m) | 8 |
-| Small: `NUM_TX=1, SAMPLES_PER_RAMP=256, NUM_SLOTS=2` | 1 x 4 | 256 | 128 (4.8 m) | 2 |
+| Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
+| Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner | +325 ps | +2 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 196,751 (28 macros) | 242,615 (86 macros) | | same |
+| Area, macros included | 38,701 um² | 62,188 um² | | same |
+| Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every full column of every top-level test | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
+| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
 
-The file lists `rtl/brk_large.f` and `rtl/brk_small.f` select the build. Any
-other parameter set stops elaboration with a message.
+Timing details are in `doc/timing.rst`. Layout (`make pnr`) and the detection
+figures on a scenario set are not built yet; `doc/known_issues.rst` lists
+these and every other open item.
 
 ## Documents
 
 | Document | Content |
 |---|---|
 | `doc/interface.rst` | Ports, registers, number formats, streams and timing |
-| `doc/design.rst` | Units and their hand-offs |
-| `doc/design_review.rst` | Review findings, fixes and the tests that cover them |
-| `doc/known_issues.rst` | Failing tests, missed targets and features not yet built |
+| `doc/design.rst` | Units and their hand-offs, with one guide per unit (`doc/<unit>.rst`) |
+| `doc/design_review.rst` | Review findings and verification findings, their fixes and the tests that cover them |
+| `doc/verification.rst` | Test plan, cover points and cycle budgets |
+| `doc/model.rst` | The bit-exact reference model |
+| `doc/formal.rst`, `doc/coverage.rst`, `doc/gls.rst`, `doc/timing.rst` | Proofs, coverage, gate-level run and synthesis results |
+| `dv/mutants/README.rst` | The deliberate one-line test bugs and what kills each |
+| `doc/known_issues.rst` | Failing tests, missed or unmeasured targets, features not yet built |
 | `sw/brk_rsp_regs.h` | Register header for software |
 | `tools/README.rst` | Which tool runs each step, and their versions |
 
 ## Running
 
-`make lint test elab` is the test command, and `.ci/run` installs the Python
-packages it needs and calls it. The steps and the tools behind them are listed
-in `tools/README.rst`.
-
-## Status
-
-The specification, the top level with every unit's port contract, the
-constant tables and the build flow are in place. The units are being built;
-`doc/known_issues.rst` lists what does not work yet, and no measured result
-is claimed here until a make target has measured it.
+`make lint test elab` is the test command: Verilator and slang lint of both
+builds, every unit and top-level test (bit-exact against the Python model in
+`dv/model`, with the plant in `dv/plant` writing the ADC files), and the
+synthesis read of the whole design for latches, loops and undriven or
+multiply driven nets. `make mutants`, `make formal` and `make coverage` run
+the mutants, the proofs and the coverage measurement. `.ci/run` installs the
+Python packages it needs and runs all of them. The steps and the tools behind
+them are listed in `tools/README.rst`.
