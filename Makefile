@@ -66,3 +66,4 @@ synth: $(addprefix synth-,$(BUILDS))
 # Apply each drawn mutant to a copy of the tree and run the test that must catch it
 mutants:
 	python3 dv/mutants/mutants.py run
+	bash dv/mutants/tx1_correction_off.sh
