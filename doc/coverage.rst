@@ -1,0 +1,217 @@
+Bracken-RSP code coverage
+=========================
+
+Line and branch coverage of the RTL is measured in Verilator, because the
+simulator counts none. Every top-level case and every unit test runs its own
+make recipe unchanged, with Verilator standing in for the simulator. Only the
+design sources ``rtl/brk_*.v`` are counted. Testbenches, checkers and the
+bound assertions are compiled but left out of the figures.
+
+Running coverage
+----------------
+
+Run the whole flow with::
+
+   make coverage
+
+It builds each testbench once with ``--coverage-line --coverage-user``, runs
+every test, merges the data per build and prints a table per file and the
+totals. It fails when a build or a run fails, when a data file holds a line
+it cannot parse, and when an exclusion no longer matches anything. You can
+print the figures again from the data of the last run with
+``make coverage-report`` and list the tests it runs with
+``make coverage-list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``COV_DIR``
+     - ``build/coverage``
+     - Models (``obj``), data (``data``), logs (``logs``), case folders
+       (``work``) and the report (``report``)
+   * - ``COV_JOBS``
+     - ``nproc``
+     - Tests run at the same time
+   * - ``COV_TIMEOUT``
+     - 1500
+     - Seconds one test may take before it counts as failed
+
+``dv/cov/cov_sim.py`` takes the simulator's arguments, builds the model for
+each distinct set of sources and defines under a lock, and runs it with the
+test's plusargs and seed. The report in ``report/small_missed.txt``,
+``large_missed.txt`` and ``both_missed.txt`` lists every missed line and
+branch arm with its source text.
+
+A line is a source line inside a statement block. A branch is an arm of an
+``if``, an arm of a ``?:`` or a ``case`` item. A point counts as covered when
+any instance in any run reaches it. The build figures include the unit tests
+that read that build's file list and those that read none (``mem``,
+``mem_macros`` and ``fft_sdf_*``).
+
+Note that Verilator starts every register at zero, so the random start state
+of the simulator runs is not repeated. ``top-small-static-x`` is skipped for
+the same reason, because without X it repeats ``top-small-static``.
+
+Results
+-------
+
+The figures below were measured on commit 981fd85 with the coverage cases
+and exclusions of this folder, on 8 cores shared with other jobs. The run took
+10 minutes of wall time (597 s of test runs, 38 minutes of CPU).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lines
+     - Branches
+   * - Small
+     - 2361 of 2367 (99.7%)
+     - 2022 of 2036 (99.3%)
+   * - Large
+     - 2725 of 2806 (97.1%)
+     - 2419 of 2502 (96.7%)
+   * - Both builds merged
+     - 3002 of 3083 (97.4%)
+     - 2700 of 2783 (97.0%)
+
+Every file is at 100% except these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Small lines, branches
+     - Large lines, branches
+     - What is missed
+   * - ``brk_rom_corr.v``
+     - not in the build
+     - 43.2%, 41.4%
+     - The TX1 correction of 75 of the 128 centroid values. The runs return
+       only the centroids of their own scenes.
+   * - ``brk_bf_mac.v``
+     - 100%, 66.7%
+     - 100%, 100%
+     - Saturation of a ring sample. No small-build stimulus drives a
+       beamformed sum past 24 bits.
+   * - ``brk_regs.v``
+     - 95.9%, 90.9%
+     - 95.9%, 90.9%
+     - Reads of ``BUILD``, ``VERSION``, ``HOP``, ``LAST_HOP``,
+       ``ALARM_SLOTS``, ``GAP_LIMIT`` and ``SLOT_STATE``, and a byte strobe
+       held low. The top-level testbench drives every strobe and reads only
+       status, and the register test does not run in Verilator (see below).
+   * - ``brk_ingest_timeline.v``
+     - 100%, 98.0%
+     - 100%, 98.7%
+     - The saturated length of a stray-strobe run, which needs more than 15
+       strays in a row without a re-anchor.
+   * - ``brk_stft_scale.v``
+     - 95.2%, 100%
+     - 95.2%, 100%
+     - The high saturation of a scaled ring sample, which needs a component
+       within half a step of 2^b.
+
+The bound checkers hit their cover properties: a stalled record
+(``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
+(``c_irq``).
+
+Coverage cases
+--------------
+
+These cases in ``dv/tests/cases/`` close the timeline and register gaps.
+They run with ``make test-top-cov-small-timeline`` and the like, and take
+part in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - What it reaches
+   * - ``top-cov-small-timeline``
+     - 4
+     - A hop's first strobe at the opening of its window with a new clutter
+       shift loaded in the same cycle, a re-anchoring strobe in the cycle in
+       which a window closes that moves on to the next hop, field values
+       above and below their limits, ``GAP_LIMIT``, and ``ERR_STATUS`` and
+       ``IRQ_STATUS`` cleared during the run
+   * - ``top-cov-large-timeline``
+     - 4
+     - The same window-closing re-anchor with the wrong TX (REANCHOR gap and
+       acceptance two slots on) and with the right TX, a re-anchor that
+       matches its slot, clamped fields and manual slots, and the W1C writes
+   * - ``top-cov-small-reanchor-load``
+     - 4
+     - A re-anchor that accepts the first slot of hop 2 while ``SLOT_CFG1``
+       was rewritten in hop 1
+   * - ``top-cov-large-reanchor-load``
+     - 4
+     - A re-anchor that accepts the first slot of hop 1 in the large build
+
+The last two fail and are known issues. When a re-anchoring strobe is
+accepted by the first slot of a hop, that slot's window never opens, so the
+RTL makes no load for the hop, while the model loads the set on acceptance.
+The specification names only the window opening as the load point. In the
+small case the moved slot 1 appears one hop late (hop 3 record with range
+start 100 instead of 60). In the large case hop 1 takes an empty set, so the
+manual slots 0 and 1 are not live from hop 2 on.
+
+Exclusions
+----------
+
+``dv/cov/exclusions.txt`` holds one line per exclusion with its reason. An
+entry names a file, a kind (``line``, ``branch`` or ``both``, optionally an
+arm and a build) and a text that picks the source lines, either a fragment
+of the line or a range ``first .. last``. The rule ``@twiddle`` picks the
+twiddle entries that no step reads. The excluded points fall into these
+groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Files
+     - Reason
+   * - Constant functions
+     - ``brk_ram_1p.v``, ``brk_ram_1r1w.v``, ``brk_fft_sdf.v``,
+       ``brk_regs.v``
+     - Evaluated while parameters are elaborated, never called in simulation
+   * - Unread twiddles
+     - ``brk_rom_twiddle.v``
+     - A radix-2^2 step of size M reads only T_M(n3 (k1 + 2 k2)) with n3
+       below M/4, so 518 of the 1,039 entries and the defaults are never
+       read
+   * - Table defaults
+     - ``brk_rom_window.v``, ``brk_rom_hann.v``, ``brk_rom_steer.v``,
+       ``brk_rom_corr.v``
+     - Every address is listed
+   * - State defaults
+     - ``brk_event.v``, ``brk_stft.v``, ``brk_track.v``
+     - No transition produces the unused encodings
+   * - Unreachable saturations
+     - ``brk_feat.v``, ``brk_stft_scale.v``
+     - The arithmetic keeps the spread, the returned centroid and the low
+       end of the scaled sample inside their ranges
+   * - Arms fixed by NUM_TX
+     - ``brk_bf.v``, ``brk_ingest_desc.v``, ``brk_ingest_timeline.v``
+     - Excluded only in the build that cannot take them
+
+Verilator limitations
+---------------------
+
+Verilator 5.052 keeps the first of two non-blocking assignments to one
+variable in one time step when the first comes before a timing control and
+the second after it in a later call (verilator issue 8346). The APB tasks of
+``dv/tb/tb_rsp.sv`` and ``dv/unit/regs/tb_regs.sv`` drop ``psel`` at the end of
+one access and raise it at the start of the next in the same step, so in
+Verilator ``psel`` stays low from the second access on and the run never
+starts (``STATUS.RUNNING never rose``) or the register test reads zeros.
+Until those tasks leave an idle cycle after each access, ``make coverage``
+fails on every top-level case and on ``regs``. The results above were taken
+with one idle cycle added after each untimed access of ``tb_rsp.sv``, which
+only moves the accesses before cycle 0. The register test was run unchanged
+and failed, so its coverage is not in the figures.

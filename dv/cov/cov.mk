@@ -1,0 +1,48 @@
+# Line and branch coverage of the RTL in Verilator
+
+COV_DIR     ?= $(BUILD_DIR)/coverage
+COV_JOBS    ?= $(shell nproc)
+COV_TIMEOUT ?= 1500
+COV_SIM      = python3 dv/cov/cov_sim.py --work $(COV_DIR)/obj --data $(COV_DIR)/data --
+COV_UNITS    = bf_% clutter_% event_% mem mem_macros feat_% fft_sdf_% rfft_% ingest_% regs \
+               stft_% track_%
+
+# Every top-level case and every unit test that runs a testbench. The X start
+# state of top-small-static-x does not exist in Verilator, so that run would
+# repeat top-small-static.
+COV_SKIP     = top-small-static-x
+COV_TESTS    = $(filter-out $(COV_SKIP),$(filter top-%,$(TESTS)) $(filter $(COV_UNITS),$(TESTS)))
+
+.PHONY: coverage coverage-report coverage-list
+
+# Run every test in Verilator, then merge and report
+coverage:
+	@echo "== coverage: $(words $(COV_TESTS)) tests, $(COV_JOBS) at a time, data in $(COV_DIR)"
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/work
+	@rm -f $(COV_DIR)/obj/*/built
+	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(addprefix cov-run-,$(COV_TESTS)); runs=$$?; \
+	echo "== coverage: runs took $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory coverage-report || exit 1; \
+	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, see the failed runs above"; exit 1; fi
+
+# Merge the data already in $(COV_DIR)/data and print the figures
+coverage-report:
+	python3 dv/cov/cov_report.py --data $(COV_DIR)/data --exclude dv/cov/exclusions.txt \
+	  --out $(COV_DIR)/report
+
+coverage-list:
+	@for test in $(COV_TESTS); do echo $$test; done
+
+# Run one test's own recipe with the Verilator stand-in for the simulator.
+# Verilator starts every register at zero, so the random start state is left out.
+cov-run-%:
+	@echo "-- coverage run of $*"
+	@start=$$(date +%s); \
+	COV_TEST=$* timeout $(COV_TIMEOUT) $(MAKE) --no-print-directory test-$* \
+	  BUILD_DIR=$(COV_DIR)/work SIM="$(COV_SIM)" SIM_RANDOM_INIT= \
+	  > $(COV_DIR)/logs/$*.log 2>&1 \
+	  || { echo "   FAIL $* after $$(( $$(date +%s) - start )) s, log $(COV_DIR)/logs/$*.log"; \
+	       tail -n 12 $(COV_DIR)/logs/$*.log | sed 's/^/   | /'; exit 1; }; \
+	echo "   pass $* ($$(( $$(date +%s) - start )) s)"
