@@ -7,7 +7,7 @@ COV_SIM      = python3 dv/cov/cov_sim.py --work $(COV_DIR)/obj --data $(COV_DIR)
 COV_UNITS    = bf_% clutter_% event_% mem mem_macros feat_% fft_sdf_% rfft_% ingest_% regs \
                stft_% track_%
 
-# Every top-level case and every unit test that runs a testbench. The X start
+# Take every top-level case and every unit test that runs a testbench. The X start
 # state of top-small-static-x does not exist in Verilator, so that run would
 # repeat top-small-static.
 COV_SKIP     = top-small-static-x

@@ -249,7 +249,7 @@ def main():
     for name, count in sorted(merged.covers.items()):
         print(f"  {name:<28} {count}")
 
-    # Every exclusion must still remove a point somewhere
+    # Check that every exclusion still removes a point somewhere
     stale = [entry for entry in entries if entry["dropped"] == 0]
     print(f"\nexclusions: {len(entries)} entries from {args.exclude}")
     for entry in entries:
