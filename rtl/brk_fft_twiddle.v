@@ -70,8 +70,8 @@ module brk_fft_twiddle #(
 
   wire signed [  COEF_HALF_W:0] re_low_byte = $signed({1'b0, coef_re[COEF_HALF_W-1:0]});
   wire signed [  COEF_HALF_W:0] im_low_byte = $signed({1'b0, coef_im[COEF_HALF_W-1:0]});
-  wire signed [COEF_HALF_W-1:0] re_high_byte = coef_re[COEF_W-1:COEF_HALF_W];
-  wire signed [COEF_HALF_W-1:0] im_high_byte = coef_im[COEF_W-1:COEF_HALF_W];
+  wire signed [COEF_HALF_W-1:0] re_high_byte = $signed(coef_re[COEF_W-1:COEF_HALF_W]);
+  wire signed [COEF_HALF_W-1:0] im_high_byte = $signed(coef_im[COEF_W-1:COEF_HALF_W]);
 
   genvar piece;
   generate

@@ -80,8 +80,8 @@ module brk_stft_scale (
   reg signed [PRODUCT_W-1:0] product_reg;
 
   always @(posedge clk) begin
-    product_reg <= {{(PRODUCT_W - PART_W) {low_part_reg[PART_W-1]}}, low_part_reg} +
-        {high_part_reg, {BYTE_W{1'b0}}};
+    product_reg <= $signed({{(PRODUCT_W - PART_W) {low_part_reg[PART_W-1]}}, low_part_reg} +
+                           {high_part_reg, {BYTE_W{1'b0}}});
   end
 
   // Stage 5: round the product

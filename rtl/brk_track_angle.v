@@ -200,7 +200,7 @@ module brk_track_angle #(
       wire signed [PART_W-1:0] y = $signed(y_terms[product*PART_W+:PART_W]);
       wire signed [COEF_W-1:0] a = $signed(a_terms[product*COEF_W+:COEF_W]);
       wire signed [Y_HALF_W:0] y_low = $signed({1'b0, y[Y_HALF_W-1:0]});
-      wire signed [Y_HALF_W-1:0] y_high = y[PART_W-1:Y_HALF_W];
+      wire signed [Y_HALF_W-1:0] y_high = $signed(y[PART_W-1:Y_HALF_W]);
       wire signed [PIECE_PROD_W-1:0] low_full = y_low * a;
       wire signed [PIECE_PROD_W-1:0] high_full = y_high * a;
       wire [PIECE_PROD_W-1:0] low = part_low_reg[product*PIECE_PROD_W+:PIECE_PROD_W];
