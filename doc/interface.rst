@@ -377,7 +377,8 @@ shadow set in two cases:
 
 * when the run starts (the cycle ``STATUS.RUNNING`` rises), and
 * when the timeline opens the window of the first ramp slot of a hop (hop 1
-  onward).
+  onward), or, if re-anchoring resolves that slot before its window opens, in
+  the cycle of the re-anchoring strobe.
 
 An APB write whose access phase completes in a load cycle is not part of that
 load. It joins the next one.

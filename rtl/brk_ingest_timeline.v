@@ -300,8 +300,19 @@ module brk_ingest_timeline #(
   assign hop_end = |resolved_last;
   assign hop_end_hop = resolved_last[0] ? acq_hop_reg : hop_w_reg;
   assign hop_end_last_gap = sample_gap_last;
-  assign cfg_load = open & (ramp_w_reg == {RAMP_W{1'b0}}) & hop_w_nonzero_reg;
-  assign load_parity = hop_w_reg[0];
+  // A re-anchoring strobe can resolve the first slot of a hop before its
+  // window opens, and that window then never opens, so load the hop's set in
+  // the resolving cycle instead
+  wire first_w = (ramp_w_reg == {RAMP_W{1'b0}});
+  wire first_w1 = wrap1 & (ramp_next1 == {RAMP_W{1'b0}});
+  wire first_w2 = wrap2 & (ramp_next2 == {RAMP_W{1'b0}});
+  wire late_load_w = reanchor & ~close & ~win_open_reg & first_w & hop_w_nonzero_reg;
+  wire late_load_next = reanchor & ((outcome_accept[1] | outcome_gap[1]) & first_w1 |
+      outcome_accept[2] & first_w2);
+  wire window_load = open & first_w & hop_w_nonzero_reg;
+
+  assign cfg_load = window_load | late_load_w | late_load_next;
+  assign load_parity = hop_w_reg[0] ^ (late_load_next & ~window_load & ~late_load_w);
 
   // Window slot and base time
   always @(posedge clk) begin
