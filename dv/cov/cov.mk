@@ -9,8 +9,10 @@ COV_UNITS    = bf_% clutter_% event_% mem mem_macros feat_% fft_sdf_% rfft_% ing
 
 # Take every top-level case and every unit test that runs a testbench. The X start
 # state of top-small-static-x does not exist in Verilator, so that run would
-# repeat top-small-static.
-COV_SKIP     = top-small-static-x
+# repeat top-small-static. The register test drops and raises the APB select
+# from two task calls in one time step, which Verilator mishandles, so it is
+# left out; the top-level cases measure the register file.
+COV_SKIP     = top-small-static-x regs
 COV_TESTS    = $(filter-out $(COV_SKIP),$(filter top-%,$(TESTS)) $(filter $(COV_UNITS),$(TESTS)))
 
 .PHONY: coverage coverage-report coverage-list

@@ -315,6 +315,10 @@ module tb_rsp #(
     rdata   = prdata;
     psel    <= 1'b0;
     penable <= 1'b0;
+
+    // Leave one idle cycle, because Verilator mishandles a select dropped and
+    // raised again by two task calls in one time step
+    @(posedge clk);
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
