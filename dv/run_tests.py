@@ -76,7 +76,9 @@ def main():
         print("failing as listed in the known issues: " + ", ".join(known_failed))
     if unexpected:
         print("unexpected failures: " + ", ".join(unexpected))
-    print(f"{len(passed)} passed, {len(failed)} failed")
+    summary = f"{len(passed)} passed, {len(failed)} failed"
+    print(summary)
+    (args.log_dir / "summary.txt").write_text(summary + "\n")
     return 1 if unexpected else 0
 
 
