@@ -15,6 +15,7 @@ module tb_ingest #(
   localparam int R = RAMPS_PER_HOP;
   localparam int SP = 2 * N + 128;
   localparam int TOL = 16;
+  localparam int LEGAL_SPACING = 2000;
   localparam int READOUT_DELAY = 9;
   localparam int RELEASE_DELAY = 20;
   localparam longint CYCLE_BUDGET = 1_000_000;
@@ -460,8 +461,8 @@ module tb_ingest #(
     while (cyc < t) @(negedge clk);
   endtask
 
-  task automatic start_run(input int reanchor = 3);
-    shadow_spacing  = SP;
+  task automatic start_run(input int reanchor = 3, input int spacing = SP);
+    shadow_spacing  = spacing;
     shadow_tol      = TOL;
     shadow_reanchor = reanchor;
     shadow_alpha    = 4;
@@ -692,6 +693,63 @@ module tb_ingest #(
     stop_run("stop mid-ramp", 3);
   endtask
 
+  // Two stray strobes one cycle inside or outside an edge of the agreement window
+  // The spacing is above the minimum of both builds, so the set is legal. The
+  // first stray strobe lies half a spacing off the timeline to keep both strobes
+  // out of every window.
+  task automatic scenario_stray_edge(input int distance);
+    longint t0;
+    longint stray_time;
+    longint anchor_time;
+    bit     agree;
+    bit     anchor_tx;
+    int     anchor_slot;
+    int     first;
+    int     slots;
+    int     pair_gaps;
+    agree = (distance >= LEGAL_SPACING - TOL) && (distance <= LEGAL_SPACING + TOL);
+    $display("[%0d] stray strobes %0d cycles apart, %0s the agreement window", cyc, distance,
+             agree ? "inside" : "outside");
+    start_run(2, LEGAL_SPACING);
+    t0 = cyc + 40;
+
+    // Schedule six slots on the timeline, then the stray strobes
+    for (int k = 0; k < 6; k++) schedule(t0 + k * LEGAL_SPACING, k % NUM_TX, N, k);
+    stray_time = t0 + 6 * LEGAL_SPACING + LEGAL_SPACING / 2;
+    schedule(stray_time, 1'b0, N, -1);
+    anchor_time = stray_time + distance;
+    anchor_slot = 8;
+    anchor_tx = (NUM_TX == 2);
+    if (!agree) begin
+      schedule(anchor_time, (NUM_TX == 2), N, -1);
+      anchor_time += LEGAL_SPACING;
+      anchor_slot = 9;
+      anchor_tx = 1'b0;
+    end
+
+    // Schedule the re-anchoring strobe and three more at the spacing
+    first = (anchor_slot % NUM_TX == anchor_tx) ? anchor_slot : anchor_slot + 1;
+    for (int m = 0; m < 4; m++)
+      schedule(anchor_time + m * LEGAL_SPACING, (first + m) % NUM_TX, N, first + m);
+    slots = first + 4;
+
+    // Expect missing slots up to the re-anchor and one re-anchor gap if the TX differs
+    for (int k = 6; k < anchor_slot; k++) expect_cause[k] = GAP_MISSING;
+    if (first != anchor_slot) expect_cause[anchor_slot] = GAP_REANCHOR;
+    pair_gaps = 0;
+    if (NUM_TX == 2) begin
+      for (int k = 1; k < slots; k += 2) if (slot_gap(k - 1) != slot_gap(k)) pair_gaps++;
+    end
+    expect_err[ERR_MISSING] = anchor_slot - 6;
+    expect_err[ERR_EARLY] = agree ? 2 : 3;
+    expect_err[ERR_REANCHOR] = 1;
+    expect_err[ERR_STRAY] = agree ? N : 2 * N;
+    expect_err[ERR_PAIR_GAP] = pair_gaps;
+    check_delay = 1;
+    wait_cycle(anchor_time + 3 * LEGAL_SPACING + N + 40);
+    stop_run($sformatf("stray strobes %0d apart", distance), slots);
+  endtask
+
   initial begin
     $display("tb_ingest: NUM_TX %0d, N %0d, spacing %0d, tolerance %0d", NUM_TX, N, SP, TOL);
     repeat (5) @(negedge clk);
@@ -703,6 +761,10 @@ module tb_ingest #(
     scenario_reanchor();
     scenario_cut_reuse();
     scenario_stop();
+    scenario_stray_edge(LEGAL_SPACING - TOL - 1);
+    scenario_stray_edge(LEGAL_SPACING - TOL);
+    scenario_stray_edge(LEGAL_SPACING + TOL);
+    scenario_stray_edge(LEGAL_SPACING + TOL + 1);
     if (failures == 0) begin
       $display("PASS tb_ingest (%0d cycles)", cyc);
     end else begin
