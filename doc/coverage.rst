@@ -205,13 +205,12 @@ Verilator limitations
 
 Verilator 5.052 keeps the first of two non-blocking assignments to one
 variable in one time step when the first comes before a timing control and
-the second after it in a later call (verilator issue 8346). The APB tasks of
-``dv/tb/tb_rsp.sv`` and ``dv/unit/regs/tb_regs.sv`` drop ``psel`` at the end of
-one access and raise it at the start of the next in the same step, so in
-Verilator ``psel`` stays low from the second access on and the run never
-starts (``STATUS.RUNNING never rose``) or the register test reads zeros.
-Until those tasks leave an idle cycle after each access, ``make coverage``
-fails on every top-level case and on ``regs``. The results above were taken
-with one idle cycle added after each untimed access of ``tb_rsp.sv``, which
-only moves the accesses before cycle 0. The register test was run unchanged
-and failed, so its coverage is not in the figures.
+the second after it in a later task call. An APB task that drops ``psel`` at
+the end of one access, followed by a call that raises it again in the same
+step, therefore leaves ``psel`` low. The top-level testbench leaves one idle
+cycle after each untimed access for this reason, which only moves the
+accesses before cycle 0. The register test (``test-regs``) times its
+accesses to the cycle and keeps the pattern, so it is left out of the
+coverage runs (``COV_SKIP`` in ``dv/cov/cov.mk``); the register file is
+measured through the top-level cases. The figures above were measured by
+``make coverage`` on this tree.
