@@ -91,3 +91,14 @@ failure does not fail the run.
        restart while the pipeline may still be busy.
        ``test-top-dr-enable-restart`` therefore gives the model the enable
        write at a later cycle that yields the same outputs.
+   * - OVERRUN and the released-late flag at the top level
+     - Test gap
+     - No top-level case reaches an overrun or a late release. The ingest
+       unit test covers overrun and the event unit test covers late hops;
+       the model needs the bank read-out time and the decision time, which
+       the specification does not fix, to predict them at the top level.
+   * - Mutants M12 and M29
+     - Weakness
+     - Both are proved equivalent with SymbiYosys under an input rule (lane
+       b follows lane a; the ramp spacing exceeds the tolerance by at least
+       2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
