@@ -148,7 +148,7 @@ def draw(args):
                      "old": text.strip(), "new": new.strip(), "test": args.default_test.get(unit, "")})
         next_id += 1
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"table has {len(rows)} mutants")
