@@ -58,9 +58,9 @@ the same reason, because without X it repeats ``top-small-static``.
 Results
 -------
 
-The figures below were measured on commit 981fd85 with the coverage cases
-and exclusions of this folder, on 8 cores shared with other jobs. The run took
-10 minutes of wall time (597 s of test runs, 38 minutes of CPU).
+The figures below were measured by ``make coverage`` with the coverage cases
+and exclusions of this folder. On 8 cores the run took about 9 minutes of
+wall time (555 s of test runs, 36 minutes of CPU).
 
 .. list-table::
    :header-rows: 1
