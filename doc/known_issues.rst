@@ -3,8 +3,10 @@ Known issues
 
 Each entry is a failing test, a missed or unmeasured target, a feature not
 yet built or a weakness found by a test or by reasoning, with its reason. A
-test listed here by its make target still runs in ``make test``, and its
-failure does not fail the run.
+row of the kind "Failing test" names its make target. That test still runs in
+``make test``, and its failure does not fail the run, but its pass does, so
+that the row is removed once the cause is fixed. A test named in a row of any
+other kind is not excused.
 
 .. list-table::
    :header-rows: 1

@@ -12,10 +12,21 @@ from pathlib import Path
 
 
 def known_failures(path):
-    # Collect test names listed in the known-issues table
+    # Collect the tests of the rows whose kind is "Failing test"
     if not path.exists():
-        return set()
-    return set(re.findall(r"``(test-[\w-]+)``", path.read_text()))
+        raise SystemExit(f"known-issues list {path} is missing")
+    rows = re.split(r"^   \* - ", path.read_text(), flags=re.M)[1:]
+    failing = set()
+    for row in rows:
+        cells = re.split(r"^     - ", row, flags=re.M)
+        if len(cells) < 3:
+            raise SystemExit(f"known-issues row without kind and reason: {row.splitlines()[0]}")
+        if " ".join(cells[1].split()) == "Failing test":
+            names = re.findall(r"``(test-[\w-]+)``", cells[0])
+            if not names:
+                raise SystemExit(f"failing-test row names no make target: {cells[0].split()[:6]}")
+            failing.update(names)
+    return failing
 
 
 def main():
@@ -29,7 +40,7 @@ def main():
 
     known = known_failures(args.known)
     args.log_dir.mkdir(parents=True, exist_ok=True)
-    passed, failed, known_failed, unexpected = [], [], [], []
+    passed, failed, known_failed, unexpected, stale = [], [], [], [], []
 
     if not args.tests:
         print("no tests registered")
@@ -60,8 +71,12 @@ def main():
             target = f"test-{name}"
             if ok:
                 passed.append(name)
-                note = ", listed as a known issue: remove it from the list" if target in known else ""
-                print(f"   pass  {target} ({took:.0f} s){note}", flush=True)
+                if target in known:
+                    stale.append(name)
+                    print(f"   PASS  {target} ({took:.0f} s), listed as a failing test: "
+                          "remove it from the known issues", flush=True)
+                else:
+                    print(f"   pass  {target} ({took:.0f} s)", flush=True)
             else:
                 failed.append(name)
                 tail = log.read_text(errors="replace").splitlines()[-15:]
@@ -76,10 +91,12 @@ def main():
         print("failing as listed in the known issues: " + ", ".join(known_failed))
     if unexpected:
         print("unexpected failures: " + ", ".join(unexpected))
+    if stale:
+        print("passing but listed as failing tests: " + ", ".join(stale))
     summary = f"{len(passed)} passed, {len(failed)} failed"
     print(summary)
     (args.log_dir / "summary.txt").write_text(summary + "\n")
-    return 1 if unexpected else 0
+    return 1 if unexpected or stale else 0
 
 
 if __name__ == "__main__":
