@@ -472,9 +472,12 @@ its slot becomes a gap (CUT_SHORT), by any strobe and by the closing of the
 window of the next slot, whichever comes first. A front end that stops in the
 middle of a ramp therefore never stalls the timeline.
 
-Acquisition needs one of the two chirp banks. A bank is busy from the start
-of its acquisition until its read-out ends. If no bank is free when a strobe
-is accepted, the slot becomes a gap (OVERRUN). The strobe still re-centres the
+Acquisition needs one of the two chirp banks. A bank is busy from the cycle
+after the strobe that starts its acquisition until the cycle of the chirp's
+last bank read (see Below the minimum spacing). The bank of an acquisition that
+is cut short is free from the cycle of the cut. An accepted strobe takes bank 0
+if it is free and bank 1 otherwise. If no bank is free, the slot becomes a gap
+(OVERRUN). The strobe still re-centres the
 timeline, no acquisition begins, and the ramp's sample sets are discarded and
 counted as STRAY.
 
@@ -1041,7 +1044,98 @@ The first beat of hop h's first record is presented on ``m_axis_evt`` in
 cycle T_end(h) + L_DEC if the record FIFO is empty then, and the S records
 follow without gaps while ``tready`` is high. If a hop's decisions are not
 ready by then, which cannot happen at or above the minimum spacing, the hop is
-released as soon as they are, its records carry the late flag and LATE is set.
+released as soon as they are, its records carry the late flag and LATE is set
+(see Below the minimum spacing).
+
+Below the minimum spacing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Below the minimum ramp spacing, chirps can wait for their read-out, strobes
+can find both chirp banks busy and decisions can miss their release time. The
+rules below give the cycle of every step that decides this, so that you can
+replay a run cycle by cycle and predict every OVERRUN gap and every late hop.
+All times are cycles of ``clk``. K_CLUT is 38 in the small build and 45 in the
+large build (``make test-top-small-static``, ``make test-top-large-eight-slots``).
+
+*Slot queue.* Every resolved slot joins a queue in slot order, and the queue
+issues at most one slot a cycle, in order. A slot resolved in cycle r can be
+issued from cycle r + 2. A gap is issued as soon as it is at the head. A
+complete chirp of TX x whose N-th sample set is in cycle t0 is admitted to
+read-out (issued) in the first cycle a >= t0 + 2 in which it is at the head and
+all of the following hold:
+
+* the previous read-out has ended, a >= a' + 2N + 1 for the previous admission
+  a',
+* a channel-vector release (below) has pulsed in a cycle after the previous
+  admission of a TX x chirp and no later than a (the first TX x chirp of a run
+  needs none),
+* for the first chirp admitted in hop h, the tracker does not hold the
+  hop-power bank of parity h mod 2 in cycle a.
+
+A chirp admitted in cycle a reads its bank in cycles a + 1 to a + 2N, so the
+bank is busy until cycle a + 2N and free from a + 2N + 1. The chirp's last
+channel vector is written in cycle a + 4N + K_CLUT - 2.
+
+*Queue limit.* While eight or more slots resolved before cycle t have not been
+issued before cycle t, no window opens and no re-anchoring takes place in
+cycle t. A window held in this way opens in the first cycle in which the limit
+no longer holds. It still closes in cycle E(k) + TOL + 1, or in the cycle after
+it opens if that is later, and strobes before it opens are EARLY.
+
+*Beamformer.* Each slot reaches the beamformer in cycle d. For a complete chirp
+admitted in cycle a, d = a + 4N + K_CLUT - 1. For a gap issued in cycle i,
+d = max(i + 3, d' + 1), where d' belongs to the slot before it. Slow-time
+sample m is taken when its last ramp arrives, in d(m). The beamformer works
+through the samples in order. Sample m starts in cycle
+b(m) = max(d(m) + 1, v(m - 1)) and ends in cycle
+v(m) = b(m) + S (8C + 8) + 23. The first sample of hop h (h of 1 or more)
+waits for the track-table swap, and with u = max(d(m) + 1, v(m - 1)) it starts
+in
+
+  b(m) = max(max(u + 1, R(h - 1) + 1, F(h - 1) + 2) + 1, Y(h - 1)) + 1
+
+where R, F and Y are defined below. V(h) denotes v of the last sample of hop h.
+
+*Channel-vector release.* A release pulses in cycle v(m) + 1 for every sample
+m, live or gap, except for the last sample of a hop for which the tracker runs.
+Note that every release frees the channel-vector groups of both TX, whichever
+sample caused it.
+
+*Columns and features.* The column engine reads the rings of hop h until
+R(h) = V(h) + 4 + 128 S. The feature set of slot s of hop h leaves in cycle
+V(h) + 462 + 128 s, the last one in F(h) = V(h) + 334 + 128 S.
+
+*Tracker.* The tracker runs for hop h when TRACK_EN is set in the hop's set and
+the hop's last slow-time sample is not a gap. For such a hop, with D the d of
+the hop's last ramp:
+
+* the hop power is complete in P(h) = D + 11, and the tracker holds the
+  hop-power bank of parity h mod 2 in cycles P(h) + 1 to P(h) + B + 2,
+* the detector ends in Q(h) = P(h) + B + GUARD + TRAIN + 21,
+* the angle step starts in G(h) = max(V(h) + 1, Q(h) + 1) and, with k kept
+  peaks (at most MAX_DET), ends its reads in G(h) + 1 for k = 0 and in
+  G(h) + k C + 3 otherwise. The release of the hop's last sample pulses in the
+  cycle after.
+* the table for hop h + 1 is ready from Y(h) = F(h) + 9 S + 16.
+
+For a hop without a tracker run, no bank is held, the release of the last
+sample follows the general rule, and Y(h) = 0.
+
+*Release.* The hop-end event of hop h takes one of two pending-hop entries in
+cycle T_end(h) + 1. An entry is free again in the cycle of its hop's last
+record beat, X(h) + 4 S, and can be taken in that same cycle. If no entry is
+free, the hop has no records and EVT_DROP is set. The release of hop h starts
+in
+
+  X(h) = max(T_end(h) + L_DEC - 3, F(h) + 3, X(h') + 4 S + 1)
+
+where h' is the hop released before it. The first beat of the hop is presented
+in cycle X(h) + 3 if the record FIFO is empty. The hop is late when
+X(h) > T_end(h) + L_DEC - 3. Its records then carry the late flag and LATE
+is set.
+
+These rules hold while each hop's swap comes before the next hop-end event and
+the beamformer's queue of eight samples does not overflow.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
