@@ -180,7 +180,11 @@ module brk_ram_1r1w #(
 
     end else begin : g_model
 
-      reg [WIDTH-1:0] mem           [0:DEPTH-1];
+      // Round the array up to a power of two, so that no address of the port
+      // width reads past its end in synthesis
+      localparam MODEL_DEPTH = 1 << $clog2(DEPTH);
+
+      reg [WIDTH-1:0] mem           [0:MODEL_DEPTH-1];
       reg [WIDTH-1:0] array_out_reg;
       reg             rd_en_reg;
 
