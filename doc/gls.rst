@@ -49,8 +49,9 @@ timing paths and checks, so the netlist simulates with zero delay. The unit
 checkers of ``rtl/brk_checkers.f`` are left out, because the modules they
 bind to are flattened away.
 
-Synthesis removes the observation wires (``obs_ring_*``, ``obs_cv_*``,
-``obs_hp_*`` and ``chirp_done_*``). The shell drives them idle, and the
+Synthesis removes the observation points (``obs_ring_*``, ``obs_cv_*``,
+``obs_hp_*`` and ``chirp_done_*``). The shell drives them idle, in scopes
+named like the bound checkers that carry them in the RTL, and the
 target empties their expected files in its copy of the case, because the
 testbench has no option to turn those scoreboards off. Only the port streams
 are compared on the netlist.

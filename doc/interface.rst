@@ -1153,13 +1153,17 @@ Requests that meet
 Observation points
 ------------------
 
-Testbenches may probe these wires of ``brk_rsp`` by hierarchical name. They
-are part of this specification, so their names and timing are kept stable.
+Testbenches may probe these signals by hierarchical name below ``brk_rsp``.
+The ``chirp_done`` wires are wires of ``brk_rsp`` itself. The others are
+ports of the checkers bound into the clutter filter (``u_clutter.u_checker``)
+and the beamformer (``u_bf.u_bf_checker``), so they exist when the checkers of
+``rtl/brk_checkers.f`` are compiled in. They are part of this specification,
+so their names and timing are kept stable.
 
 .. list-table::
    :header-rows: 1
 
-   * - Wire
+   * - Signal
      - Width
      - Meaning
    * - ``obs_cv_valid``, ``obs_cv_addr``, ``obs_cv_data``

@@ -32,9 +32,6 @@ module brk_bf #(
     output wire [                                 31:0] hop_hop,
     output wire [                                  3:0] hop_clip,
     output wire [                     58*NUM_SLOTS-1:0] slot_info,
-    output wire                                         obs_ring_valid,
-    output wire [                $clog2(NUM_SLOTS)+6:0] obs_ring_addr,
-    output wire [                                 48:0] obs_ring_data,
     output wire                                         busy
 );
 
@@ -456,9 +453,6 @@ module brk_bf #(
       .rd_data(ring_rd_data)
   );
 
-  assign obs_ring_valid = ring_wr_en_reg;
-  assign obs_ring_addr  = ring_wr_addr_reg;
-  assign obs_ring_data  = ring_wr_data_reg;
 
   // Fill counts, hop maxima and centroids
 

@@ -31,13 +31,6 @@ module brk_clutter #(
     output wire                                         hp_done_valid,
     output wire [                                 31:0] hp_done_hop,
     output wire                                         hp_done_last_gap,
-    output wire                                         obs_cv_valid,
-    output wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] obs_cv_addr,
-    output wire [                                 47:0] obs_cv_data,
-    output wire                                         obs_hp_valid,
-    output wire                                         obs_hp_bank,
-    output wire [         $clog2(SAMPLES_PER_RAMP)-2:0] obs_hp_addr,
-    output wire [                                 55:0] obs_hp_data,
     output wire                                         busy
 );
 
@@ -435,22 +428,21 @@ module brk_clutter #(
   wire             cv_rd_en = bf_cv_rd_en | trk_cv_rd_en;
   wire [CV_AW-1:0] cv_rd_addr = bf_cv_rd_en ? bf_cv_rd_addr : trk_cv_rd_addr;
 
+  wire             cv_wr_en = out_valid_reg;
+  wire [CV_AW-1:0] cv_wr_addr = out_tag_reg[TG_ADDR_LSB+:CV_AW];
+
   brk_ram_1r1w #(
       .DEPTH(NUM_CH * NUM_BINS),
       .WIDTH(2 * PROF_W)
   ) u_channel_vectors (
       .clk    (clk),
-      .wr_en  (out_valid_reg),
-      .wr_addr(out_tag_reg[TG_ADDR_LSB+:CV_AW]),
+      .wr_en  (cv_wr_en),
+      .wr_addr(cv_wr_addr),
       .wr_data(out_y_reg),
       .rd_en  (cv_rd_en),
       .rd_addr(cv_rd_addr),
       .rd_data(cv_rd_data)
   );
-
-  assign obs_cv_valid = out_valid_reg;
-  assign obs_cv_addr  = out_tag_reg[TG_ADDR_LSB+:CV_AW];
-  assign obs_cv_data  = out_y_reg;
 
   // Hop power
   wire               power_rd_en;
@@ -528,11 +520,6 @@ module brk_clutter #(
   assign power_rd_data = power_sel_reg[1] ? bank_rd_data[POWER_W+:POWER_W] :
       bank_rd_data[0+:POWER_W];
   assign hp_rd_data = track_sel_reg[1] ? bank_rd_data[POWER_W+:POWER_W] : bank_rd_data[0+:POWER_W];
-
-  assign obs_hp_valid = power_wr_valid;
-  assign obs_hp_bank = power_wr_bank;
-  assign obs_hp_addr = power_wr_addr;
-  assign obs_hp_data = power_wr_data;
 
   // Chirp done, one cycle after the last channel-vector write or at a gap's turn
   reg              done_valid_reg;

@@ -125,16 +125,6 @@ module brk_rsp #(
   wire [HOP_W-1:0]          hp_done_hop;
   wire                      hp_done_last_gap;
   wire                      cv_release;
-  wire                      obs_cv_valid;
-  wire [CV_AW-1:0]          obs_cv_addr;
-  wire [2*PROF_W-1:0]       obs_cv_data;
-  wire                      obs_hp_valid;
-  wire                      obs_hp_bank;
-  wire [BIN_W-1:0]          obs_hp_addr;
-  wire [POWER_W-1:0]        obs_hp_data;
-  wire                      obs_ring_valid;
-  wire [RING_AW-1:0]        obs_ring_addr;
-  wire [2*RING_W:0]         obs_ring_data;
   wire [1:0]                hp_bank_busy;
 
   // Track table swap and beamformer results
@@ -298,13 +288,6 @@ module brk_rsp #(
       .hp_done_valid   (hp_done_valid),
       .hp_done_hop     (hp_done_hop),
       .hp_done_last_gap(hp_done_last_gap),
-      .obs_cv_valid    (obs_cv_valid),
-      .obs_cv_addr     (obs_cv_addr),
-      .obs_cv_data     (obs_cv_data),
-      .obs_hp_valid    (obs_hp_valid),
-      .obs_hp_bank     (obs_hp_bank),
-      .obs_hp_addr     (obs_hp_addr),
-      .obs_hp_data     (obs_hp_data),
       .busy            (busy_clutter)
   );
 
@@ -375,9 +358,6 @@ module brk_rsp #(
       .hop_hop         (bf_hop_hop),
       .hop_clip        (bf_hop_clip),
       .slot_info       (bf_slot_info),
-      .obs_ring_valid  (obs_ring_valid),
-      .obs_ring_addr   (obs_ring_addr),
-      .obs_ring_data   (obs_ring_data),
       .busy            (busy_bf)
   );
 

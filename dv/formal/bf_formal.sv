@@ -62,11 +62,11 @@ module bf_formal #(
       .hop_hop         (),
       .hop_clip        (),
       .slot_info       (),
-      .obs_ring_valid  (ring_wr),
-      .obs_ring_addr   (ring_addr),
-      .obs_ring_data   (),
       .busy            ()
   );
+
+  assign ring_wr   = u_bf.ring_wr_en_reg;
+  assign ring_addr = u_bf.ring_wr_addr_reg;
 
   // Start in reset
   reg init_reg = 1'b1;

@@ -419,7 +419,7 @@ bind brk_bf brk_bf_formal_sva #(
     .sample_start(sample_start),
     .start_hop   (queue_head[2:0]),
     .start_sample(queue_head[HOP_W+:4]),
-    .ring_wr     (obs_ring_valid),
-    .ring_addr   (obs_ring_addr),
+    .ring_wr     (ring_wr_en_reg),
+    .ring_addr   (ring_wr_addr_reg),
     .sample_valid(sample_valid)
 );

@@ -152,6 +152,6 @@ bind brk_rsp brk_rsp_sva #(
     .m_axis_spec_tdata(m_axis_spec_tdata),
     .m_axis_spec_tlast(m_axis_spec_tlast),
     .irq(irq),
-    .obs_ring_valid(obs_ring_valid),
-    .obs_ring_addr(obs_ring_addr)
+    .obs_ring_valid(u_bf.u_bf_checker.obs_ring_valid),
+    .obs_ring_addr(u_bf.u_bf_checker.obs_ring_addr)
 );

@@ -681,14 +681,14 @@ module tb_rsp #(
     cycle = edge_count - origin;
     if (rst_n) begin
       if (tb_rsp.dut.chirp_done_valid) chirp_done(tb_rsp.dut.chirp_done_desc, cycle);
-      if (tb_rsp.dut.obs_cv_valid) begin
-        cv_value[tb_rsp.dut.obs_cv_addr] = tb_rsp.dut.obs_cv_data;
-        cv_written[tb_rsp.dut.obs_cv_addr] = 1'b1;
+      if (tb_rsp.dut.u_clutter.u_checker.obs_cv_valid) begin
+        cv_value[tb_rsp.dut.u_clutter.u_checker.obs_cv_addr] = tb_rsp.dut.u_clutter.u_checker.obs_cv_data;
+        cv_written[tb_rsp.dut.u_clutter.u_checker.obs_cv_addr] = 1'b1;
         cv_writes++;
         cv_last_cycle = cycle;
       end
-      if (tb_rsp.dut.obs_hp_valid)
-        hp_value[tb_rsp.dut.obs_hp_bank][tb_rsp.dut.obs_hp_addr] = tb_rsp.dut.obs_hp_data;
+      if (tb_rsp.dut.u_clutter.u_checker.obs_hp_valid)
+        hp_value[tb_rsp.dut.u_clutter.u_checker.obs_hp_bank][tb_rsp.dut.u_clutter.u_checker.obs_hp_addr] = tb_rsp.dut.u_clutter.u_checker.obs_hp_data;
       if (hp_snapshot_at == cycle) begin
         for (int r = 0; r < NUM_BINS; r++) hp_snapshot[r] = hp_value[hp_hop % 2][r];
       end
@@ -712,16 +712,16 @@ module tb_rsp #(
     if (!rst_n) begin
       ring_count = 0;
       for (int s = 0; s < NUM_SLOTS; s++) ring_seen[s] = 1'b0;
-    end else if (tb_rsp.dut.obs_ring_valid) begin
-      slot = tb_rsp.dut.obs_ring_addr >> 7;
-      index = tb_rsp.dut.obs_ring_addr & 7'h7F;
+    end else if (tb_rsp.dut.u_bf.u_bf_checker.obs_ring_valid) begin
+      slot = tb_rsp.dut.u_bf.u_bf_checker.obs_ring_addr >> 7;
+      index = tb_rsp.dut.u_bf.u_bf_checker.obs_ring_addr & 7'h7F;
       if (ring_count > 0 && index != ring_index) begin
         $display("ERROR: ring write at index %0d while sample %0d has %0d of %0d slots",
                  index, ring_index, ring_count, NUM_SLOTS);
         errors++;
       end
       ring_index = index;
-      ring_value[slot] = tb_rsp.dut.obs_ring_data;
+      ring_value[slot] = tb_rsp.dut.u_bf.u_bf_checker.obs_ring_data;
       if (!ring_seen[slot]) ring_count++;
       ring_seen[slot] = 1'b1;
       if (ring_count == NUM_SLOTS) begin

@@ -81,11 +81,13 @@ module tb_bf #(
       .hop_hop         (hop_hop),
       .hop_clip        (hop_clip),
       .slot_info       (slot_info),
-      .obs_ring_valid  (obs_ring_valid),
-      .obs_ring_addr   (obs_ring_addr),
-      .obs_ring_data   (obs_ring_data),
       .busy            (busy)
   );
+
+  // Observation points of the bound checker
+  assign obs_ring_valid = dut.u_bf_checker.obs_ring_valid;
+  assign obs_ring_addr  = dut.u_bf_checker.obs_ring_addr;
+  assign obs_ring_data  = dut.u_bf_checker.obs_ring_data;
 
   always #1 clk = ~clk;
 

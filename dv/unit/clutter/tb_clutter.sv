@@ -95,15 +95,17 @@ module tb_clutter #(
       .hp_done_valid   (hp_done_valid),
       .hp_done_hop     (hp_done_hop),
       .hp_done_last_gap(hp_done_last_gap),
-      .obs_cv_valid    (obs_cv_valid),
-      .obs_cv_addr     (obs_cv_addr),
-      .obs_cv_data     (obs_cv_data),
-      .obs_hp_valid    (obs_hp_valid),
-      .obs_hp_bank     (obs_hp_bank),
-      .obs_hp_addr     (obs_hp_addr),
-      .obs_hp_data     (obs_hp_data),
       .busy            (busy)
   );
+
+  // Observation points of the bound checker
+  assign obs_cv_valid = dut.u_checker.obs_cv_valid;
+  assign obs_cv_addr  = dut.u_checker.obs_cv_addr;
+  assign obs_cv_data  = dut.u_checker.obs_cv_data;
+  assign obs_hp_valid = dut.u_checker.obs_hp_valid;
+  assign obs_hp_bank  = dut.u_checker.obs_hp_bank;
+  assign obs_hp_addr  = dut.u_checker.obs_hp_addr;
+  assign obs_hp_data  = dut.u_checker.obs_hp_data;
 
   always #1 clk = ~clk;
 
