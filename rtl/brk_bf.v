@@ -1,38 +1,40 @@
 // Bracken-RSP beamformer and slow-time rings
 
+`include "brk_widths.vh"
+
 module brk_bf #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
-    input  wire                                         run_start,
-    input  wire                                         chirp_done_valid,
-    input  wire [                                 51:0] chirp_done_desc,
-    output wire                                         cv_rd_en,
-    output wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] cv_rd_addr,
-    input  wire [                                 47:0] cv_rd_data,
-    output wire                                         swap_req,
-    input  wire                                         swap_ack,
-    input  wire [                     26*NUM_SLOTS-1:0] track_table,
-    input  wire                                         stft_read_done,
-    input  wire                                         cen_valid,
-    input  wire [                                  3:0] cen_slot,
-    input  wire [                                  7:0] cen_gen,
-    input  wire [                                  7:0] cen_value,
-    input  wire                                         cen_done,
-    output wire                                         sample_valid,
-    output wire                                         sample_last,
-    output wire                                         sample_gap,
-    input  wire                                         ring_rd_en,
-    input  wire [                $clog2(NUM_SLOTS)+6:0] ring_rd_addr,
-    output wire [                                 48:0] ring_rd_data,
-    output wire                                         hop_valid,
-    output wire [                                 31:0] hop_hop,
-    output wire [                                  3:0] hop_clip,
-    output wire [                     58*NUM_SLOTS-1:0] slot_info,
-    output wire                                         busy
+    input  wire                                            clk,
+    input  wire                                            rst_n,
+    input  wire                                            run_start,
+    input  wire                                            chirp_done_valid,
+    input  wire [                         `BRK_DESC_W-1:0] chirp_done_desc,
+    output wire                                            cv_rd_en,
+    output wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] cv_rd_addr,
+    input  wire [                    `BRK_PROF_DATA_W-1:0] cv_rd_data,
+    output wire                                            swap_req,
+    input  wire                                            swap_ack,
+    input  wire [             `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
+    input  wire                                            stft_read_done,
+    input  wire                                            cen_valid,
+    input  wire [                                     3:0] cen_slot,
+    input  wire [                                     7:0] cen_gen,
+    input  wire [                                     7:0] cen_value,
+    input  wire                                            cen_done,
+    output wire                                            sample_valid,
+    output wire                                            sample_last,
+    output wire                                            sample_gap,
+    input  wire                                            ring_rd_en,
+    input  wire [             `BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
+    output wire [                    `BRK_RING_DATA_W-1:0] ring_rd_data,
+    output wire                                            hop_valid,
+    output wire [                          `BRK_HOP_W-1:0] hop_hop,
+    output wire [                                     3:0] hop_clip,
+    output wire [     `BRK_SLOT_INFO_BUS_W(NUM_SLOTS)-1:0] slot_info,
+    output wire                                            busy
 );
 
   `include "brk_defs.vh"

@@ -1,35 +1,37 @@
 // Bracken-RSP beamformer checker
 
+`include "brk_widths.vh"
+
 module brk_bf_checker #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         run_start,
-    input logic                         swap_req,
-    input logic                         swap_ack,
-    input logic                         stft_read_done,
-    input logic                         cen_done,
-    input logic                         cen_valid,
-    input logic                         sample_valid,
-    input logic                         sample_last,
-    input logic                         hop_valid,
-    input logic                         cv_rd_en,
-    input logic                         obs_ring_valid,
-    input logic [$clog2(NUM_SLOTS)+6:0] obs_ring_addr,
-    input logic [                 48:0] obs_ring_data,
-    input logic                         ring_rd_en,
-    input logic [$clog2(NUM_SLOTS)+6:0] ring_rd_addr,
-    input logic                         sample_start,
-    input logic                         sample_running,
-    input logic                         cur_gap,
-    input logic                         queue_push,
-    input logic                         queue_full,
-    input logic                         queue_pop,
-    input logic                         queue_empty,
-    input logic [      8*NUM_SLOTS-1:0] slot_fill
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               run_start,
+    input logic                               swap_req,
+    input logic                               swap_ack,
+    input logic                               stft_read_done,
+    input logic                               cen_done,
+    input logic                               cen_valid,
+    input logic                               sample_valid,
+    input logic                               sample_last,
+    input logic                               hop_valid,
+    input logic                               cv_rd_en,
+    input logic                               obs_ring_valid,
+    input logic [`BRK_RING_AW(NUM_SLOTS)-1:0] obs_ring_addr,
+    input logic [       `BRK_RING_DATA_W-1:0] obs_ring_data,
+    input logic                               ring_rd_en,
+    input logic [`BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
+    input logic                               sample_start,
+    input logic                               sample_running,
+    input logic                               cur_gap,
+    input logic                               queue_push,
+    input logic                               queue_full,
+    input logic                               queue_pop,
+    input logic                               queue_empty,
+    input logic [            8*NUM_SLOTS-1:0] slot_fill
 );
 
   `include "brk_defs.vh"

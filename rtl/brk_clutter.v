@@ -1,37 +1,39 @@
 // Bracken-RSP clutter filter
 
+`include "brk_widths.vh"
+
 module brk_clutter #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
-    input  wire                                         run_start,
-    input  wire                                         desc_valid,
-    input  wire [                                 51:0] desc_data,
-    input  wire                                         prof_valid,
-    input  wire [                                 47:0] prof_data,
-    input  wire [         $clog2(SAMPLES_PER_RAMP)-2:0] prof_bin,
-    input  wire                                         prof_lane,
-    input  wire                                         prof_frame,
-    input  wire                                         prof_first,
-    input  wire                                         prof_last,
-    output wire                                         chirp_done_valid,
-    output wire [                                 51:0] chirp_done_desc,
-    input  wire                                         bf_cv_rd_en,
-    input  wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] bf_cv_rd_addr,
-    input  wire                                         trk_cv_rd_en,
-    input  wire [$clog2(2*NUM_TX*SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
-    output wire [                                 47:0] cv_rd_data,
-    input  wire                                         hp_rd_en,
-    input  wire                                         hp_rd_bank,
-    input  wire [         $clog2(SAMPLES_PER_RAMP)-2:0] hp_rd_addr,
-    output wire [                                 55:0] hp_rd_data,
-    output wire                                         hp_done_valid,
-    output wire [                                 31:0] hp_done_hop,
-    output wire                                         hp_done_last_gap,
-    output wire                                         busy
+    input  wire                                            clk,
+    input  wire                                            rst_n,
+    input  wire                                            run_start,
+    input  wire                                            desc_valid,
+    input  wire [                         `BRK_DESC_W-1:0] desc_data,
+    input  wire                                            prof_valid,
+    input  wire [                    `BRK_PROF_DATA_W-1:0] prof_data,
+    input  wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] prof_bin,
+    input  wire                                            prof_lane,
+    input  wire                                            prof_frame,
+    input  wire                                            prof_first,
+    input  wire                                            prof_last,
+    output wire                                            chirp_done_valid,
+    output wire [                         `BRK_DESC_W-1:0] chirp_done_desc,
+    input  wire                                            bf_cv_rd_en,
+    input  wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] bf_cv_rd_addr,
+    input  wire                                            trk_cv_rd_en,
+    input  wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
+    output wire [                    `BRK_PROF_DATA_W-1:0] cv_rd_data,
+    input  wire                                            hp_rd_en,
+    input  wire                                            hp_rd_bank,
+    input  wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] hp_rd_addr,
+    output wire [                        `BRK_POWER_W-1:0] hp_rd_data,
+    output wire                                            hp_done_valid,
+    output wire [                          `BRK_HOP_W-1:0] hp_done_hop,
+    output wire                                            hp_done_last_gap,
+    output wire                                            busy
 );
 
   `include "brk_defs.vh"

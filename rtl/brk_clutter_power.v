@@ -1,27 +1,29 @@
 // Bracken-RSP hop-power accumulation
 
+`include "brk_widths.vh"
+
 module brk_clutter_power #(
     parameter BIN_W = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [     47:0] in_y,
-    input  wire             in_lane,
-    input  wire [BIN_W-1:0] in_bin,
-    input  wire             in_bank,
-    input  wire             in_fresh,
-    input  wire             in_last,
-    output wire             old_rd_en,
-    output wire             old_rd_bank,
-    output wire [BIN_W-1:0] old_rd_addr,
-    input  wire [     55:0] old_rd_data,
-    output wire             wr_valid,
-    output wire             wr_bank,
-    output wire [BIN_W-1:0] wr_addr,
-    output wire [     55:0] wr_data,
-    output wire             wr_last,
-    output wire             busy
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        in_valid,
+    input  wire [`BRK_PROF_DATA_W-1:0] in_y,
+    input  wire                        in_lane,
+    input  wire [           BIN_W-1:0] in_bin,
+    input  wire                        in_bank,
+    input  wire                        in_fresh,
+    input  wire                        in_last,
+    output wire                        old_rd_en,
+    output wire                        old_rd_bank,
+    output wire [           BIN_W-1:0] old_rd_addr,
+    input  wire [    `BRK_POWER_W-1:0] old_rd_data,
+    output wire                        wr_valid,
+    output wire                        wr_bank,
+    output wire [           BIN_W-1:0] wr_addr,
+    output wire [    `BRK_POWER_W-1:0] wr_data,
+    output wire                        wr_last,
+    output wire                        busy
 );
 
   localparam PART_W = 24;

@@ -2,7 +2,10 @@
 //
 // Included inside module bodies. Holds only build-independent constants:
 // register offsets and fields, hand-off field positions and state codes.
-// Build-dependent widths are in brk_params.vh.
+// Build-dependent widths are in brk_params.vh. The hand-off widths come from
+// brk_widths.vh, which the port lists use too.
+
+`include "brk_widths.vh"
 
 // Register offsets
 localparam [11:0] REG_ID           = 12'h000;
@@ -50,8 +53,8 @@ localparam ERR_CLIP      = 8;
 localparam ERR_LATE      = 9;
 localparam ERR_EVT_DROP  = 10;
 localparam ERR_SPEC_DROP = 11;
-localparam NUM_ERR       = 12;
-localparam ING_ERR_W     = 9;
+localparam NUM_ERR       = `BRK_NUM_ERR;
+localparam ING_ERR_W     = `BRK_ING_ERR_W;
 
 // Interrupt status bits
 localparam IRQ_HOP_DONE  = 0;
@@ -86,7 +89,7 @@ localparam DESC_ALPHA_LSB   = 45;
 localparam DESC_FIRST       = 49;
 localparam DESC_LAST        = 50;
 localparam DESC_SAMPLE_GAP  = 51;
-localparam DESC_W           = 52;
+localparam DESC_W           = `BRK_DESC_W;
 
 // Per-chirp configuration (timeline and clutter)
 localparam CC_SPACING_LSB   = 0;
@@ -95,7 +98,7 @@ localparam CC_TOL_LSB       = 20;
 localparam CC_TOL_W         = 16;
 localparam CC_REANCHOR_LSB  = 36;
 localparam CC_ALPHA_LSB     = 40;
-localparam CHIRP_CFG_W      = 44;
+localparam CHIRP_CFG_W      = `BRK_CHIRP_CFG_W;
 
 // Per-hop configuration, common part
 localparam HC_TRACK_EN      = 0;
@@ -121,14 +124,14 @@ localparam HC_SWING_LSB     = 157;
 localparam HC_CAND_TO_LSB   = 164;
 localparam HC_STILL_N_LSB   = 176;
 localparam HC_GAP_LIM_LSB   = 188;
-localparam HC_SLOT_LSB      = 196;
+localparam HC_SLOT_LSB      = `BRK_HOP_CFG_COMMON_W;
 
 // Per-slot manual configuration inside the per-hop set
 localparam SC_MANUAL        = 0;
 localparam SC_RANGE_LSB     = 1;
 localparam SC_SPAN_LSB      = 9;
 localparam SC_ANGLE_LSB     = 13;
-localparam SLOT_CFG_W       = 17;
+localparam SLOT_CFG_W       = `BRK_SLOT_CFG_W;
 
 // Track table entry
 localparam TT_LIVE          = 0;
@@ -137,7 +140,7 @@ localparam TT_GEN_LSB       = 2;
 localparam TT_RANGE_LSB     = 10;
 localparam TT_SPAN_LSB      = 18;
 localparam TT_ANGLE_LSB     = 22;
-localparam TT_W             = 26;
+localparam TT_W             = `BRK_TT_W;
 
 // Slot information from the beamformer at a hop's end
 localparam SI_LIVE          = 0;
@@ -148,7 +151,7 @@ localparam SI_SPAN_LSB      = 18;
 localparam SI_ANGLE_LSB     = 22;
 localparam SI_FILL_LSB      = 26;
 localparam SI_MAX_LSB       = 34;
-localparam SLOT_INFO_W      = 58;
+localparam SLOT_INFO_W      = `BRK_SLOT_INFO_W;
 
 // Column information from the STFT
 localparam CI_HOP_LSB       = 0;
@@ -164,7 +167,7 @@ localparam CI_ANGLE_LSB     = 70;
 localparam CI_SPAN_LSB      = 74;
 localparam CI_CLIP_LSB      = 78;
 localparam CI_BANK_LSB      = 82;
-localparam COL_INFO_W       = 84;
+localparam COL_INFO_W       = `BRK_COL_INFO_W;
 
 // Feature set from brk_feat to brk_event
 localparam FT_HOP_LSB       = 0;
@@ -188,7 +191,7 @@ localparam FT_SPREAD_LSB    = 143;
 localparam FT_ENV10_LSB     = 159;
 localparam FT_ENV90_LSB     = 167;
 localparam FT_SWING_LSB     = 175;
-localparam FEAT_W           = 182;
+localparam FEAT_W           = `BRK_FEAT_W;
 
 // Stream formats
 localparam EVT_BEATS        = 4;
@@ -196,17 +199,17 @@ localparam SPEC_BEATS       = 130;
 localparam SPEC_HEADER      = 2;
 
 // Number formats
-localparam ADC_W            = 12;
-localparam WIN_W            = 16;
-localparam PROF_W           = 24;
-localparam RING_W           = 24;
-localparam POWER_W          = 56;
-localparam BIN_POWER_W      = 32;
+localparam ADC_W            = `BRK_ADC_W;
+localparam WIN_W            = `BRK_WIN_W;
+localparam PROF_W           = `BRK_PROF_W;
+localparam RING_W           = `BRK_RING_W;
+localparam POWER_W          = `BRK_POWER_W;
+localparam BIN_POWER_W      = `BRK_BIN_POWER_W;
 localparam COEF_W           = 16;
 localparam ENERGY_W         = 16;
 localparam SCALE_W          = 7;
 localparam GEN_W            = 8;
-localparam HOP_W            = 32;
+localparam HOP_W            = `BRK_HOP_W;
 localparam STFT_N           = 128;
-localparam STFT_LOG2        = 7;
+localparam STFT_LOG2        = `BRK_STFT_LOG2;
 localparam SAMPLES_PER_HOP  = 16;

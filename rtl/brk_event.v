@@ -1,41 +1,43 @@
 // Bracken-RSP fall decision and event records
 
+`include "brk_widths.vh"
+
 module brk_event #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        run_start,
-    input  wire                        hop_evt_valid,
-    input  wire                        hop_evt_start,
-    input  wire [                31:0] hop_evt_hop,
-    input  wire [196+17*NUM_SLOTS-1:0] hop_evt_cfg,
-    input  wire                        feat_valid,
-    input  wire [               181:0] feat_data,
-    output wire                        m_axis_evt_tvalid,
-    input  wire                        m_axis_evt_tready,
-    output wire [                63:0] m_axis_evt_tdata,
-    output wire                        m_axis_evt_tlast,
-    output wire [     3*NUM_SLOTS-1:0] slot_state,
-    output wire [       NUM_SLOTS-1:0] slot_held,
-    output wire [       NUM_SLOTS-1:0] alarm_slots,
-    output wire                        decisions_done,
-    output wire [                31:0] last_hop,
-    output wire                        hop_done_event,
-    output wire                        alarm_event,
-    output wire                        candidate_event,
-    output wire                        late_event,
-    output wire                        evt_drop,
-    output wire                        busy
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     run_start,
+    input  wire                                     hop_evt_valid,
+    input  wire                                     hop_evt_start,
+    input  wire [                   `BRK_HOP_W-1:0] hop_evt_hop,
+    input  wire [    `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
+    input  wire                                     feat_valid,
+    input  wire [                  `BRK_FEAT_W-1:0] feat_data,
+    output wire                                     m_axis_evt_tvalid,
+    input  wire                                     m_axis_evt_tready,
+    output wire [                             63:0] m_axis_evt_tdata,
+    output wire                                     m_axis_evt_tlast,
+    output wire [`BRK_SLOT_STATES_W(NUM_SLOTS)-1:0] slot_state,
+    output wire [                    NUM_SLOTS-1:0] slot_held,
+    output wire [                    NUM_SLOTS-1:0] alarm_slots,
+    output wire                                     decisions_done,
+    output wire [                   `BRK_HOP_W-1:0] last_hop,
+    output wire                                     hop_done_event,
+    output wire                                     alarm_event,
+    output wire                                     candidate_event,
+    output wire                                     late_event,
+    output wire                                     evt_drop,
+    output wire                                     busy
 );
 
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
   localparam COUNT_W = 12;
-  localparam STATE_W = 3;
+  localparam STATE_W = `BRK_EV_STATE_W;
   localparam QUEUE = 2;
   localparam FIFO_DEPTH = 64;
   localparam FIFO_CW = $clog2(FIFO_DEPTH) + 1;
@@ -213,10 +215,10 @@ module brk_event #(
   assign unused_ok = &{1'b0, hop_cfg_reg[HC_MOT_ON_LSB-1:0], hop_cfg_reg[HOP_CFG_W-1:HC_GAP_LIM_LSB], fifo_full};
 
   // Thresholds of the hop-end event, counters compared as count >= limit - 1
-  assign hop_thr[T_MOT_ON+:16] = hop_cfg_reg[HC_MOT_ON_LSB+:16];
-  assign hop_thr[T_MOT_OFF+:16] = hop_cfg_reg[HC_MOT_OFF_LSB+:16];
-  assign hop_thr[T_STILL_IN+:16] = hop_cfg_reg[HC_STILL_IN_LSB+:16];
-  assign hop_thr[T_STILL_OUT+:16] = hop_cfg_reg[HC_STILL_OUT_LSB+:16];
+  assign hop_thr[T_MOT_ON+:ENERGY_W] = hop_cfg_reg[HC_MOT_ON_LSB+:ENERGY_W];
+  assign hop_thr[T_MOT_OFF+:ENERGY_W] = hop_cfg_reg[HC_MOT_OFF_LSB+:ENERGY_W];
+  assign hop_thr[T_STILL_IN+:ENERGY_W] = hop_cfg_reg[HC_STILL_IN_LSB+:ENERGY_W];
+  assign hop_thr[T_STILL_OUT+:ENERGY_W] = hop_cfg_reg[HC_STILL_OUT_LSB+:ENERGY_W];
   assign hop_thr[T_SWING+:7] = hop_cfg_reg[HC_SWING_LSB+:7];
   assign hop_thr[T_CAND_LIM+:COUNT_W] = hop_cfg_reg[HC_CAND_TO_LSB+:COUNT_W] - 1'b1;
   assign hop_thr[T_CAND_ZERO] = hop_cfg_reg[HC_CAND_TO_LSB+:COUNT_W] == {COUNT_W{1'b0}};

@@ -1,5 +1,7 @@
 // Bracken-RSP ingest chirp banks
 
+`include "brk_widths.vh"
+
 module brk_ingest_acq #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
@@ -12,11 +14,11 @@ module brk_ingest_acq #(
     input  wire [       $clog2(SAMPLES_PER_RAMP)-1:0] write_addr,
     input  wire                                       write_first,
     input  wire                                       write_last,
-    input  wire [                               47:0] adc_data,
+    input  wire [                `BRK_ADC_DATA_W-1:0] adc_data,
     input  wire                                       rd_en,
     input  wire                                       rd_bank,
     input  wire [       $clog2(SAMPLES_PER_RAMP)-1:0] rd_addr,
-    output wire [                               47:0] rd_data,
+    output wire [                `BRK_ADC_DATA_W-1:0] rd_data,
     output wire [8*(12+$clog2(SAMPLES_PER_RAMP))-1:0] bank_sum,
     output wire [                                7:0] bank_clip,
     output wire                                       clip_event

@@ -1,32 +1,34 @@
 // Bracken-RSP ingest checker
 
+`include "brk_widths.vh"
+
 module brk_ingest_checker #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        run,
-    input wire        run_start,
-    input wire        rd_valid,
-    input wire        rd_first,
-    input wire        rd_frame,
-    input wire        rd_last,
-    input wire        desc_valid,
-    input wire [51:0] desc_data,
-    input wire        hop_evt_valid,
-    input wire        hop_evt_start,
-    input wire        cfg_load,
-    input wire [ 4:0] queue_count,
-    input wire [ 3:0] rec_valid,
-    input wire        acq_write,
-    input wire        acq_write_bank,
-    input wire        acq_active,
-    input wire        acq_bank,
-    input wire        ram_rd_en,
-    input wire        ram_rd_bank,
-    input wire [ 1:0] bank_busy
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   run,
+    input wire                   run_start,
+    input wire                   rd_valid,
+    input wire                   rd_first,
+    input wire                   rd_frame,
+    input wire                   rd_last,
+    input wire                   desc_valid,
+    input wire [`BRK_DESC_W-1:0] desc_data,
+    input wire                   hop_evt_valid,
+    input wire                   hop_evt_start,
+    input wire                   cfg_load,
+    input wire [            4:0] queue_count,
+    input wire [            3:0] rec_valid,
+    input wire                   acq_write,
+    input wire                   acq_write_bank,
+    input wire                   acq_active,
+    input wire                   acq_bank,
+    input wire                   ram_rd_en,
+    input wire                   ram_rd_bank,
+    input wire [            1:0] bank_busy
 );
 
   `include "brk_defs.vh"

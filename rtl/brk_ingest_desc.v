@@ -1,37 +1,39 @@
 // Bracken-RSP ingest descriptors and admission
 
+`include "brk_widths.vh"
+
 module brk_ingest_desc #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        run,
-    input  wire        run_start,
-    input  wire [ 3:0] rec_valid,
-    input  wire        rec_chirp,
-    input  wire        rec_bank,
-    input  wire [11:0] rec_cause,
-    input  wire [ 3:0] alpha_now,
-    input  wire [ 7:0] bank_alpha,
-    input  wire [ 7:0] bank_clip,
-    input  wire        acq_start,
-    input  wire        acq_start_bank,
-    input  wire        acq_abort,
-    input  wire        acq_abort_bank,
-    input  wire        rd_active,
-    input  wire        rd_bank,
-    input  wire        rd_release,
-    input  wire        cv_release,
-    input  wire [ 1:0] hp_bank_busy,
-    output wire        desc_valid,
-    output wire [51:0] desc_data,
-    output wire        rd_start,
-    output wire        rd_start_bank,
-    output wire [ 1:0] bank_busy,
-    output wire        congested,
-    output wire        pending
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   run,
+    input  wire                   run_start,
+    input  wire [            3:0] rec_valid,
+    input  wire                   rec_chirp,
+    input  wire                   rec_bank,
+    input  wire [           11:0] rec_cause,
+    input  wire [            3:0] alpha_now,
+    input  wire [            7:0] bank_alpha,
+    input  wire [            7:0] bank_clip,
+    input  wire                   acq_start,
+    input  wire                   acq_start_bank,
+    input  wire                   acq_abort,
+    input  wire                   acq_abort_bank,
+    input  wire                   rd_active,
+    input  wire                   rd_bank,
+    input  wire                   rd_release,
+    input  wire                   cv_release,
+    input  wire [            1:0] hp_bank_busy,
+    output wire                   desc_valid,
+    output wire [`BRK_DESC_W-1:0] desc_data,
+    output wire                   rd_start,
+    output wire                   rd_start_bank,
+    output wire [            1:0] bank_busy,
+    output wire                   congested,
+    output wire                   pending
 );
 
   `include "brk_defs.vh"
@@ -115,7 +117,7 @@ module brk_ingest_desc #(
   wire pair_gap = (NUM_TX == 2) ? (tx0_gap_reg | head_gap) : head_gap;
   wire [DESC_W-1:0] desc_next;
 
-  assign desc_next[DESC_HOP_LSB+:32]   = desc_hop_reg;
+  assign desc_next[DESC_HOP_LSB+:HOP_W] = desc_hop_reg;
   assign desc_next[DESC_SAMPLE_LSB+:4] = sample;
   assign desc_next[DESC_TX]            = head_tx;
   assign desc_next[DESC_GAP]           = head_gap;

@@ -1,5 +1,7 @@
 // Bracken-RSP ingest read-out
 
+`include "brk_widths.vh"
+
 module brk_ingest_readout #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
@@ -13,9 +15,9 @@ module brk_ingest_readout #(
     output wire                                       ram_rd_en,
     output wire                                       ram_rd_bank,
     output wire [       $clog2(SAMPLES_PER_RAMP)-1:0] ram_rd_addr,
-    input  wire [                               47:0] ram_rd_data,
+    input  wire [                `BRK_ADC_DATA_W-1:0] ram_rd_data,
     output wire                                       rd_valid,
-    output wire [                               31:0] rd_data,
+    output wire [                 `BRK_RD_DATA_W-1:0] rd_data,
     output wire                                       rd_first,
     output wire                                       rd_frame,
     output wire                                       rd_last,

@@ -1,5 +1,7 @@
 // Bracken-RSP ingest ramp timeline
 
+`include "brk_widths.vh"
+
 module brk_ingest_timeline #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
@@ -12,7 +14,7 @@ module brk_ingest_timeline #(
     input  wire                                adc_tx_index,
     input  wire                                run,
     input  wire                                run_start,
-    input  wire [                        43:0] chirp_cfg,
+    input  wire [        `BRK_CHIRP_CFG_W-1:0] chirp_cfg,
     input  wire [                         1:0] bank_busy,
     input  wire                                congested,
     output wire                                acq_write,
@@ -30,11 +32,11 @@ module brk_ingest_timeline #(
     output wire                                rec_bank,
     output wire [                        11:0] rec_cause,
     output wire                                hop_end,
-    output wire [                        31:0] hop_end_hop,
+    output wire [              `BRK_HOP_W-1:0] hop_end_hop,
     output wire                                hop_end_last_gap,
     output wire                                cfg_load,
     output wire                                load_parity,
-    output wire [                        31:0] hop_number,
+    output wire [              `BRK_HOP_W-1:0] hop_number,
     output wire                                anchored,
     output wire [                         7:0] timeline_err
 );

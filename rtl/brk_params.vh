@@ -6,16 +6,16 @@
 localparam NUM_CH         = 4 * NUM_TX;
 localparam NUM_BINS       = SAMPLES_PER_RAMP / 2;
 localparam LOG2_N         = $clog2(SAMPLES_PER_RAMP);
-localparam BIN_W          = LOG2_N - 1;
+localparam BIN_W          = `BRK_BIN_W(SAMPLES_PER_RAMP);
 localparam CH_W           = $clog2(NUM_CH);
 localparam SLOT_W         = $clog2(NUM_SLOTS);
 localparam RAMPS_PER_HOP  = 16 * NUM_TX;
 localparam ANGLE_W        = CH_W;
-localparam CV_AW          = CH_W + BIN_W;
-localparam RING_AW        = SLOT_W + 7;
-localparam HOP_CFG_W      = 196 + 17 * NUM_SLOTS;
-localparam TABLE_W        = 26 * NUM_SLOTS;
-localparam SLOT_INFO_BUS_W = 58 * NUM_SLOTS;
+localparam CV_AW          = `BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP);
+localparam RING_AW        = `BRK_RING_AW(NUM_SLOTS);
+localparam HOP_CFG_W      = `BRK_HOP_CFG_W(NUM_SLOTS);
+localparam TABLE_W        = `BRK_TABLE_W(NUM_SLOTS);
+localparam SLOT_INFO_BUS_W = `BRK_SLOT_INFO_BUS_W(NUM_SLOTS);
 localparam BF_SLOT_CYCLES = 8 * NUM_CH + 8;
 
 // Latency contract, cycles after the hop-end event

@@ -1,25 +1,27 @@
 // Bracken-RSP register file checker
 
+`include "brk_widths.vh"
+
 module brk_regs_checker #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        s_apb_psel,
-    input wire        s_apb_penable,
-    input wire        s_apb_pready,
-    input wire        s_apb_pslverr,
-    input wire        run,
-    input wire        run_start,
-    input wire        pipeline_busy,
-    input wire [11:0] err_event,
-    input wire [11:0] err_status,
-    input wire [ 3:0] irq_set,
-    input wire [ 3:0] irq_status,
-    input wire [ 3:0] irq_enable,
-    input wire        irq
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    s_apb_psel,
+    input wire                    s_apb_penable,
+    input wire                    s_apb_pready,
+    input wire                    s_apb_pslverr,
+    input wire                    run,
+    input wire                    run_start,
+    input wire                    pipeline_busy,
+    input wire [`BRK_NUM_ERR-1:0] err_event,
+    input wire [            11:0] err_status,
+    input wire [             3:0] irq_set,
+    input wire [             3:0] irq_status,
+    input wire [             3:0] irq_enable,
+    input wire                    irq
 );
 
   // APB response

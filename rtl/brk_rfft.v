@@ -1,5 +1,7 @@
 // Bracken-RSP range FFT
 
+`include "brk_widths.vh"
+
 module brk_rfft #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
@@ -8,7 +10,7 @@ module brk_rfft #(
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire                                in_valid,
-    input  wire [                        31:0] in_data,
+    input  wire [          `BRK_RD_DATA_W-1:0] in_data,
     input  wire                                in_first,
     input  wire                                in_frame,
     input  wire                                in_last,

@@ -1,26 +1,28 @@
 // Bracken-RSP range FFT checker
 
+`include "brk_widths.vh"
+
 module brk_rfft_checker #(
     parameter SAMPLES_PER_RAMP = 512
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                in_valid,
-    input logic                                in_first,
-    input logic                                in_frame,
-    input logic                                in_last,
-    input logic                                sep_wr_en,
-    input logic                                sep_wr_first,
-    input logic [  $clog2(SAMPLES_PER_RAMP):0] sep_wr_addr,
-    input logic                                sep_rd_en,
-    input logic [  $clog2(SAMPLES_PER_RAMP):0] sep_rd_addr,
-    input logic                                prof_valid,
-    input logic [$clog2(SAMPLES_PER_RAMP)-2:0] prof_bin,
-    input logic                                prof_lane,
-    input logic                                prof_frame,
-    input logic                                prof_first,
-    input logic                                prof_last,
-    input logic                                busy
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    in_valid,
+    input logic                                    in_first,
+    input logic                                    in_frame,
+    input logic                                    in_last,
+    input logic                                    sep_wr_en,
+    input logic                                    sep_wr_first,
+    input logic [      $clog2(SAMPLES_PER_RAMP):0] sep_wr_addr,
+    input logic                                    sep_rd_en,
+    input logic [      $clog2(SAMPLES_PER_RAMP):0] sep_rd_addr,
+    input logic                                    prof_valid,
+    input logic [`BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] prof_bin,
+    input logic                                    prof_lane,
+    input logic                                    prof_frame,
+    input logic                                    prof_first,
+    input logic                                    prof_last,
+    input logic                                    busy
 );
 
   localparam int N = SAMPLES_PER_RAMP;

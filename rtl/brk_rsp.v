@@ -1,5 +1,7 @@
 // Bracken-RSP top level
 
+`include "brk_widths.vh"
+
 module brk_rsp #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
@@ -9,7 +11,7 @@ module brk_rsp #(
     input  wire        rst_n,
 
     input  wire        adc_valid,
-    input  wire [47:0] adc_data,
+    input  wire [`BRK_ADC_DATA_W-1:0] adc_data,
     input  wire        adc_ramp_start,
     input  wire        adc_tx_index,
 
@@ -49,6 +51,22 @@ module brk_rsp #(
       // An undefined module name is the one elaboration stop that every
       // simulator, linter and synthesis tool reports with the name shown.
       brk_rsp_build_must_be_2tx_512_8slots_or_1tx_256_2slots u_illegal_build ();
+    end
+  endgenerate
+
+  // Stop elaboration if a hand-off width no longer ends at its last field
+  localparam WIDTHS_MATCH = (DESC_W == DESC_SAMPLE_GAP + 1) &&
+      (CHIRP_CFG_W == CC_ALPHA_LSB + 4) &&
+      (HC_SLOT_LSB == HC_GAP_LIM_LSB + 8) &&
+      (SLOT_CFG_W == SC_ANGLE_LSB + 4) &&
+      (TT_W == TT_ANGLE_LSB + 4) &&
+      (SLOT_INFO_W == SI_MAX_LSB + RING_W) &&
+      (COL_INFO_W == CI_BANK_LSB + 2) &&
+      (FEAT_W == FT_SWING_LSB + 7);
+
+  generate
+    if (!WIDTHS_MATCH) begin : g_width_mismatch
+      brk_rsp_hand_off_width_does_not_match_its_fields u_width_mismatch ();
     end
   endgenerate
 

@@ -1,34 +1,36 @@
 // Bracken-RSP spectrogram column engine
 
+`include "brk_widths.vh"
+
 module brk_stft #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         hop_evt_valid,
-    input  wire                         hop_evt_start,
-    input  wire [ 196+17*NUM_SLOTS-1:0] hop_evt_cfg,
-    input  wire                         bf_hop_valid,
-    input  wire [                 31:0] bf_hop_hop,
-    input  wire [                  3:0] bf_hop_clip,
-    input  wire [     58*NUM_SLOTS-1:0] bf_slot_info,
-    output wire                         ring_rd_en,
-    output wire [$clog2(NUM_SLOTS)+6:0] ring_rd_addr,
-    input  wire [                 48:0] ring_rd_data,
-    output wire                         read_done,
-    output wire                         col_bin_valid,
-    output wire [                 31:0] col_bin_data,
-    output wire [                  6:0] col_bin_index,
-    output wire                         col_done_valid,
-    output wire [                 83:0] col_info,
-    input  wire                         col_rd_en,
-    input  wire [                  1:0] col_rd_bank,
-    input  wire [                  6:0] col_rd_addr,
-    output wire [                 31:0] col_rd_data,
-    input  wire                         col_release,
-    output wire                         busy
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire                                       hop_evt_valid,
+    input  wire                                       hop_evt_start,
+    input  wire [      `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
+    input  wire                                       bf_hop_valid,
+    input  wire [                     `BRK_HOP_W-1:0] bf_hop_hop,
+    input  wire [                                3:0] bf_hop_clip,
+    input  wire [`BRK_SLOT_INFO_BUS_W(NUM_SLOTS)-1:0] bf_slot_info,
+    output wire                                       ring_rd_en,
+    output wire [        `BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
+    input  wire [               `BRK_RING_DATA_W-1:0] ring_rd_data,
+    output wire                                       read_done,
+    output wire                                       col_bin_valid,
+    output wire [               `BRK_BIN_POWER_W-1:0] col_bin_data,
+    output wire [                 `BRK_STFT_LOG2-1:0] col_bin_index,
+    output wire                                       col_done_valid,
+    output wire [                `BRK_COL_INFO_W-1:0] col_info,
+    input  wire                                       col_rd_en,
+    input  wire [                                1:0] col_rd_bank,
+    input  wire [                 `BRK_STFT_LOG2-1:0] col_rd_addr,
+    output wire [               `BRK_BIN_POWER_W-1:0] col_rd_data,
+    input  wire                                       col_release,
+    output wire                                       busy
 );
 
   `include "brk_defs.vh"

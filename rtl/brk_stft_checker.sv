@@ -1,36 +1,38 @@
 // Bracken-RSP column engine checker
 
+`include "brk_widths.vh"
+
 module brk_stft_checker #(
     parameter NUM_SLOTS = 8
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         bf_hop_valid,
-    input logic [                  1:0] state,
-    input logic                         ring_rd_en,
-    input logic [$clog2(NUM_SLOTS)+6:0] ring_rd_addr,
-    input logic                         read_done,
-    input logic                         desc_push,
-    input logic                         desc_pop,
-    input logic [                  2:0] desc_count,
-    input logic                         fft_valid,
-    input logic                         fft_first,
-    input logic                         shift_load,
-    input logic [                  1:0] energy_top,
-    input logic                         power_check,
-    input logic [                 46:0] power_wide,
-    input logic [                  3:0] power_shift,
-    input logic                         column_open,
-    input logic                         bin_valid,
-    input logic [                  1:0] write_bank,
-    input logic [                  6:0] bin_index,
-    input logic [                  1:0] banks_used,
-    input logic                         col_done_valid,
-    input logic [                  1:0] col_info_bank,
-    input logic                         col_rd_en,
-    input logic [                  1:0] col_rd_bank,
-    input logic [                  6:0] col_rd_addr,
-    input logic                         col_release
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               bf_hop_valid,
+    input logic [                        1:0] state,
+    input logic                               ring_rd_en,
+    input logic [`BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
+    input logic                               read_done,
+    input logic                               desc_push,
+    input logic                               desc_pop,
+    input logic [                        2:0] desc_count,
+    input logic                               fft_valid,
+    input logic                               fft_first,
+    input logic                               shift_load,
+    input logic [                        1:0] energy_top,
+    input logic                               power_check,
+    input logic [                       46:0] power_wide,
+    input logic [                        3:0] power_shift,
+    input logic                               column_open,
+    input logic                               bin_valid,
+    input logic [                        1:0] write_bank,
+    input logic [                        6:0] bin_index,
+    input logic [                        1:0] banks_used,
+    input logic                               col_done_valid,
+    input logic [                        1:0] col_info_bank,
+    input logic                               col_rd_en,
+    input logic [                        1:0] col_rd_bank,
+    input logic [         `BRK_STFT_LOG2-1:0] col_rd_addr,
+    input logic                               col_release
 );
 
   localparam SLOT_W = $clog2(NUM_SLOTS);

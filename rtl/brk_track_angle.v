@@ -1,5 +1,7 @@
 // Bracken-RSP tracker angle step
 
+`include "brk_widths.vh"
+
 module brk_track_angle #(
     parameter NUM_CH = 8,
     parameter BIN_W  = 8
@@ -11,7 +13,7 @@ module brk_track_angle #(
     input  wire [                 8*8-1:0] det_bin,
     output wire                            cv_rd_en,
     output wire [$clog2(NUM_CH)+BIN_W-1:0] cv_rd_addr,
-    input  wire [                    47:0] cv_rd_data,
+    input  wire [    `BRK_PROF_DATA_W-1:0] cv_rd_data,
     output wire                            vectors_read,
     output wire                            done,
     output wire [                 8*4-1:0] det_angle,

@@ -1,25 +1,27 @@
 // Bracken-RSP tracker CA-CFAR and peak list
 
+`include "brk_widths.vh"
+
 module brk_track_cfar #(
     parameter NUM_BINS = 256,
     parameter BIN_W    = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             start,
-    input  wire             bank,
-    input  wire [      3:0] guard,
-    input  wire [      3:0] train,
-    input  wire [      7:0] scale,
-    output wire             hp_rd_en,
-    output wire             hp_rd_bank,
-    output wire [BIN_W-1:0] hp_rd_addr,
-    input  wire [     55:0] hp_rd_data,
-    output wire             read_done,
-    output wire             done,
-    output wire [      7:0] det_valid,
-    output wire [  8*8-1:0] det_bin,
-    output wire             busy
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    start,
+    input  wire                    bank,
+    input  wire [             3:0] guard,
+    input  wire [             3:0] train,
+    input  wire [             7:0] scale,
+    output wire                    hp_rd_en,
+    output wire                    hp_rd_bank,
+    output wire [       BIN_W-1:0] hp_rd_addr,
+    input  wire [`BRK_POWER_W-1:0] hp_rd_data,
+    output wire                    read_done,
+    output wire                    done,
+    output wire [             7:0] det_valid,
+    output wire [         8*8-1:0] det_bin,
+    output wire                    busy
 );
 
   localparam POWER_W = 56;

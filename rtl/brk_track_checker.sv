@@ -1,29 +1,31 @@
 // Bracken-RSP tracker and track table checker
 
+`include "brk_widths.vh"
+
 module brk_track_checker #(
     parameter NUM_SLOTS = 8
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    hop_evt_valid,
-    input wire                    hop_evt_start,
-    input wire                    hop_evt_last_gap,
-    input wire                    swap_req,
-    input wire                    swap_ack,
-    input wire [26*NUM_SLOTS-1:0] track_table,
-    input wire                    bf_sample_valid,
-    input wire                    bf_sample_last,
-    input wire                    bf_sample_gap,
-    input wire                    trk_cv_rd_en,
-    input wire                    hp_rd_en,
-    input wire                    hp_rd_bank,
-    input wire                    hp_done_valid,
-    input wire                    hp_done_last_gap,
-    input wire [             1:0] hp_bank_busy,
-    input wire [             2:0] phase_reg,
-    input wire                    run_reg,
-    input wire                    last_sample_reg,
-    input wire                    core_vectors_read
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire                               hop_evt_valid,
+    input wire                               hop_evt_start,
+    input wire                               hop_evt_last_gap,
+    input wire                               swap_req,
+    input wire                               swap_ack,
+    input wire [`BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
+    input wire                               bf_sample_valid,
+    input wire                               bf_sample_last,
+    input wire                               bf_sample_gap,
+    input wire                               trk_cv_rd_en,
+    input wire                               hp_rd_en,
+    input wire                               hp_rd_bank,
+    input wire                               hp_done_valid,
+    input wire                               hp_done_last_gap,
+    input wire [                        1:0] hp_bank_busy,
+    input wire [                        2:0] phase_reg,
+    input wire                               run_reg,
+    input wire                               last_sample_reg,
+    input wire                               core_vectors_read
 );
 
   localparam [2:0] PH_IDLE = 3'd0;

@@ -30,5 +30,6 @@ bf_formal.sv
 ../../rtl/brk_bf_mac.v
 ../../rtl/brk_bf_state.v
 ../../rtl/brk_bf.v
+../../rtl/brk_widths.vh
 ../../rtl/brk_defs.vh
 ../../rtl/brk_params.vh

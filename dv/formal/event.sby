@@ -19,5 +19,6 @@ event_formal.sv
 ../../rtl/brk_event.v
 ../../rtl/brk_fifo.v
 ../../rtl/brk_ram_1r1w.v
+../../rtl/brk_widths.vh
 ../../rtl/brk_defs.vh
 ../../rtl/brk_params.vh

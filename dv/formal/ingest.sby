@@ -23,5 +23,6 @@ ingest_formal.sv
 ../../rtl/brk_ingest_desc.v
 ../../rtl/brk_ingest_readout.v
 ../../rtl/brk_rom_window.v
+../../rtl/brk_widths.vh
 ../../rtl/brk_defs.vh
 ../../rtl/brk_params.vh

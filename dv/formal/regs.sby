@@ -17,5 +17,6 @@ prep -top regs_formal
 [files]
 regs_formal.sv
 ../../rtl/brk_regs.v
+../../rtl/brk_widths.vh
 ../../rtl/brk_defs.vh
 ../../rtl/brk_params.vh

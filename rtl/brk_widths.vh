@@ -1,0 +1,44 @@
+// Bracken-RSP hand-off widths
+
+`ifndef BRK_WIDTHS_VH
+`define BRK_WIDTHS_VH
+
+// Number formats
+`define BRK_ADC_W 12
+`define BRK_WIN_W 16
+`define BRK_PROF_W 24
+`define BRK_RING_W 24
+`define BRK_POWER_W 56
+`define BRK_BIN_POWER_W 32
+`define BRK_HOP_W 32
+`define BRK_STFT_LOG2 7
+
+// Record widths, checked against their last field in brk_rsp
+`define BRK_DESC_W 52
+`define BRK_CHIRP_CFG_W 44
+`define BRK_HOP_CFG_COMMON_W 196
+`define BRK_SLOT_CFG_W 17
+`define BRK_TT_W 26
+`define BRK_SLOT_INFO_W 58
+`define BRK_COL_INFO_W 84
+`define BRK_FEAT_W 182
+`define BRK_EV_STATE_W 3
+`define BRK_NUM_ERR 12
+`define BRK_ING_ERR_W 9
+
+// Buses built from them
+`define BRK_ADC_DATA_W (4 * `BRK_ADC_W)
+`define BRK_RD_DATA_W (2 * `BRK_WIN_W)
+`define BRK_PROF_DATA_W (2 * `BRK_PROF_W)
+`define BRK_RING_DATA_W (2 * `BRK_RING_W + 1)
+
+// Buses of a build
+`define BRK_HOP_CFG_W(slots) (`BRK_HOP_CFG_COMMON_W + `BRK_SLOT_CFG_W * (slots))
+`define BRK_TABLE_W(slots) (`BRK_TT_W * (slots))
+`define BRK_SLOT_INFO_BUS_W(slots) (`BRK_SLOT_INFO_W * (slots))
+`define BRK_SLOT_STATES_W(slots) (`BRK_EV_STATE_W * (slots))
+`define BRK_BIN_W(samples) ($clog2(samples) - 1)
+`define BRK_CV_AW(tx, samples) ($clog2(4 * (tx)) + $clog2(samples) - 1)
+`define BRK_RING_AW(slots) ($clog2(slots) + 7)
+
+`endif
