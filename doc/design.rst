@@ -110,3 +110,11 @@ Hand-offs
    * - ``decisions_done``, ``slot_held``
      - event, track
      - Every slot's decision of the hop is made, and the held flags after it.
+
+The widths of these buses are named in ``rtl/brk_widths.vh`` as ``BRK_*``
+macros, because a port list comes before the includes of its module body.
+Every unit includes that header ahead of its module, and the width
+localparams of ``brk_defs.vh`` and ``brk_params.vh`` take their values from
+it, so each width is written once. ``brk_rsp`` stops elaboration with the
+module name ``brk_rsp_hand_off_width_does_not_match_its_fields`` if a
+record width no longer ends at its last field.
