@@ -84,6 +84,21 @@ def read_records(path):
     return [(run, hop, slot, beats) for run, (hop, slot, beats) in zip(runs, rows)]
 
 
+def align_runs(ring, columns, records):
+    """Number the runs of the streams from the last one.
+
+    Columns and records held in the FIFOs at a reset never reach the sinks, so
+    a stream can start one run later than the ring.
+    """
+    last = max((run for run, _, _ in ring), default=0)
+    offset = last - columns[-1]["run"]
+    for column in columns:
+        column["run"] += offset
+    if records:
+        offset = last - records[-1][0]
+        records[:] = [(run + offset, hop, slot, beats) for run, hop, slot, beats in records]
+
+
 def fill_counts(columns, records, ring):
     """Ring fill count of every column: samples of its generation written in its run."""
     generation = {}
@@ -217,6 +232,7 @@ def main_for(case_dir):
         records = read_records(case_dir / "act_records.txt")
         if not columns:
             raise ModelError("act_columns.txt holds no column, nothing to check")
+        align_runs(ring, columns, records)
         hann = signal.get_window("hann", 128)
         print(f"accuracy: {len(columns)} columns from {case_dir}", flush=True)
         full = 0

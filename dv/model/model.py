@@ -307,10 +307,9 @@ class Model:
         self.writes = read_apb(case_dir / "apb.txt")
         self.hops = int(self.options["hops"])
         self.reset_at = int(self.options["reset_at"]) if "reset_at" in self.options else None
+        self.after_reset = []
         if self.reset_at is not None:
-            for when, addr, data in self.writes:
-                if when >= self.reset_at and (addr & 0xFFC) == 0x010 and data & 1:
-                    raise ModelError(f"run enabled again at cycle {when} after the reset: not modelled")
+            self.after_reset = [w for w in self.writes if w[0] >= self.reset_at]
             self.writes = [w for w in self.writes if w[0] < self.reset_at]
         self.regs = RegisterFile(self.build, self.writes)
         self.status = StatusBits()
@@ -328,13 +327,11 @@ class Model:
             busy = max(busy, max(run.release.values()) + 4 * build.slots)
         return busy
 
-    def run(self):
-        self.runs = []
-        start = -1
-        hops_left = self.hops
-        for stop, restart in self.regs.run_segments():
-            if self.reset_at is not None and (stop is None or stop > self.reset_at):
-                stop, restart = self.reset_at, None
+    def _run_segments(self, segments, start, hops_left, limit=None):
+        """Model the runs of one register file until limit. Returns the hops left."""
+        for stop, restart in segments:
+            if limit is not None and (stop is None or stop > limit):
+                stop, restart = limit, None
             run = Run(self, start, stop, hops_left).run()
             self.runs.append(run)
             hops_left -= len(run.completed_hops)
@@ -345,15 +342,32 @@ class Model:
                                  f"timing the specification does not fix")
             self.log(f"run stopped at cycle {stop}, restarted at cycle {restart}")
             start = restart
+        return hops_left
 
+    def run(self):
+        self.runs = []
+        hops_left = self._run_segments(self.regs.run_segments(), -1, self.hops, self.reset_at)
+        self.lost_runs = 0
+        self.presented_before_reset = []
         if self.reset_at is not None:
             self._check_reset()
 
+            # A run enabled after the reset starts from reset values and zero generations
+            self.lost_runs = len(self.runs)
+            after = RegisterFile(self.build, self.after_reset)
+            start = after.first_start(self.reset_at)
+            if start is not None and hops_left > 0:
+                self.log(f"run enabled again after the reset, starting at cycle {start}")
+                self.regs = after
+                self.status = StatusBits()
+                self.generations = [0] * self.build.slots
+                self._run_segments(after.run_segments(start), start, hops_left)
+
         # Both streams over every run
-        self.records = [(h, run.release[h], run.timeline.t_end[h], beats)
-                        for run in self.runs for h, beats in run.records]
-        self.columns = [(h, run.release[h], run.timeline.t_end[h], beats)
-                        for run in self.runs for h, beats in run.columns]
+        self.records = [(h, run.release[h], run.timeline.t_end[h], beats, index)
+                        for index, run in enumerate(self.runs) for h, beats in run.records]
+        self.columns = [(h, run.release[h], run.timeline.t_end[h], beats, index)
+                        for index, run in enumerate(self.runs) for h, beats in run.columns]
         self._drops()
         self._status()
         return self
@@ -389,34 +403,62 @@ class Model:
         if "evt_backpressure" in self.options or "spec_backpressure" in self.options:
             self.log("sink backpressure assumed to drain the FIFOs between hops (no drops)")
 
+        # Items of the runs before a reset are lost with their FIFO when the sink
+        # is stalled past the reset, and otherwise were streamed out before it
+        self.records = self._after_reset(self.records, "evt_stall_until")
+        self.columns = self._after_reset(self.columns, "spec_stall_until")
+
         # Records enter at their release time, columns while the hop's decisions form
         stall = int(self.options.get("evt_stall_until", -1))
-        items = [(h, release, release + tail, 4) for h, release, end, _ in self.records]
+        items = [(h, release, release + tail, 4) for h, release, end, _, _ in self.records]
         kept = self._stream_drops(items, build.evt_fifo_beats, stall, "EVT_DROP")
-        self.records = [r for r, k in zip(self.records, kept) if k]
+        self.records = [r[:4] for r, k in zip(self.records, kept) if k]
         stall = int(self.options.get("spec_stall_until", -1))
-        items = [(h, end, release + tail, 130) for h, release, end, _ in self.columns]
+        items = [(h, end, release + tail, 130) for h, release, end, _, _ in self.columns]
         kept = self._stream_drops(items, build.spec_fifo_beats, stall, "SPEC_DROP")
-        self.columns = [c for c, k in zip(self.columns, kept) if k]
+        self.columns = [c[:4] for c, k in zip(self.columns, kept) if k]
+
+    def _after_reset(self, items, stall_key):
+        if self.reset_at is None or int(self.options.get(stall_key, -1)) <= self.reset_at:
+            return items
+        lost = [item for item in items if item[4] < self.lost_runs]
+        if lost:
+            self.log(f"{len(lost)} items of {stall_key.split('_')[0]} stream held in the FIFO at the reset")
+
+        # The sink was stalled from the start, so the first item released stays presented
+        first = [item for item in lost if item[1] < self.reset_at][:1]
+        if stall_key == "evt_stall_until":
+            self.presented_before_reset = [(h, t_end) for h, release, t_end, _, _ in first]
+        return [item for item in items if item[4] >= self.lost_runs]
 
     def _check_reset(self):
         """Everything the model lists must be finished before the reset, everything else lost."""
         build = self.build
         run = self.runs[-1]
+        stalled = all(int(self.options.get(key, -1)) > self.reset_at
+                      for key in ("evt_stall_until", "spec_stall_until"))
         for h in run.completed_hops:
-            if run.timeline.t_end[h] < self.reset_at <= run.release[h] + 4 * build.slots:
+            # Both sinks stalled past the reset hide a hop in decision
+            if not stalled and run.timeline.t_end[h] < self.reset_at <= run.release[h] + 4 * build.slots:
                 raise ModelError(f"reset at cycle {self.reset_at} falls while hop {h} is decided")
         last = [s.last_cycle for s in run.slots if not s.gap]
         latest = max(last, default=-1) + 4 * build.n + K_CLUT_MAX + 2 * (8 * build.channels + 8) * build.slots
         if last and latest >= self.reset_at:
             raise ModelError(f"reset at cycle {self.reset_at} may cut the processing of the chirp "
                              f"ending at cycle {max(last)}, which the specification does not time")
+
+        # Ring samples of an unfinished hop wait for the swap, which waits for the last decisions
+        unfinished = [s for s in run.slots if s.hop not in run.completed_hops]
+        previous = max(run.completed_hops, default=None)
+        if unfinished and previous is not None and self.reset_at <= run.release[previous] + 4 * build.slots:
+            raise ModelError(f"reset at cycle {self.reset_at}: the ring samples of hop "
+                             f"{unfinished[0].hop} wait for the decisions of hop {previous}")
         self.log(f"reset at cycle {self.reset_at}: outputs finished before it are kept, "
                  f"all status cleared")
 
     def _status(self):
         build = self.build
-        releases = [run.release[h] for run in self.runs for h in run.completed_hops]
+        releases = [run.release[h] for run in self.runs[self.lost_runs:] for h in run.completed_hops]
         if releases:
             self.status_cycle = max(releases) + 4 * build.slots - 1
         else:
@@ -424,5 +466,5 @@ class Model:
             self.status_cycle = bound if bound != float("inf") else 0
         self.err_status, self.err_counts, self.irq_status = self.status.final(
             self.writes, self.status_cycle)
-        if self.reset_at is not None:
+        if self.lost_runs == len(self.runs):
             self.err_status, self.err_counts, self.irq_status = 0, [0] * len(self.err_counts), 0

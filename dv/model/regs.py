@@ -157,7 +157,14 @@ class RegisterFile:
     def run_writes(self):
         return [w for w in self.writes if w[0] >= 0]
 
-    def run_segments(self):
+    def first_start(self, after):
+        """Cycle in which the first run after cycle after starts, or None."""
+        for when, addr, data in self.writes:
+            if when >= after and (addr & 0xFFC) == REG_CTRL:
+                return when + 1 if data & 1 else None
+        return None
+
+    def run_segments(self, start=0):
         """(stop cycle, restart cycle) of each run from CTRL.ENABLE writes, None where absent."""
         for when, addr, data in self.writes:
             if when < 0 and (addr & 0xFFC) == REG_CTRL and not data & 1:
@@ -166,7 +173,7 @@ class RegisterFile:
         running = True
         stop = None
         for when, addr, data in self.writes:
-            if when < 0 or (addr & 0xFFC) != REG_CTRL:
+            if when < start or (addr & 0xFFC) != REG_CTRL:
                 continue
             if running and not data & 1:
                 running = False

@@ -41,12 +41,19 @@ def write_outputs(model, out):
         for h, sample, values in run.ring_lines:
             words = [hexw(gap << 48 | pack_complex(re, im), 13) for gap, re, im in values]
             ring.append(f"{h} {sample} " + " ".join(words))
-        timing += [f"{h} {run.timeline.t_end[h]}" for h in run.completed_hops]
 
     write_lines(out / "exp_chirps.txt", chirps)
     write_lines(out / "exp_cv.txt", cv)
     write_lines(out / "exp_hp.txt", hp)
     write_lines(out / "exp_ring.txt", ring)
+
+    # Hop ends of the hops whose records are presented
+    presented = [(h, t_end) for h, t_end in model.presented_before_reset]
+    presented += [(h, t_end) for h, release, t_end, beats in model.records]
+    for h, t_end in presented:
+        line = f"{h} {t_end}"
+        if not timing or timing[-1] != line:
+            timing.append(line)
     write_lines(out / "exp_timing.txt", timing)
 
     # Streams and status

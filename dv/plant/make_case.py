@@ -16,6 +16,8 @@ from frontend import BUILDS, FrontEnd, angle_bin, radial_velocity, range_bin  # 
 from registers import address, encode  # noqa: E402
 
 DEFAULT_SPACING = {"small": 2400, "large": 3000}
+# First write after a reset, clear of the testbench's ID read that follows it
+RESTART_DELAY = 16
 VELOCITY_STEP = 1e-4
 
 
@@ -225,6 +227,17 @@ def main():
         if "expect_at" in write:
             moved[len(writes) - 1] = resolve_cycle(write["expect_at"], schedule, spacing, tol,
                                                    ramps_per_hop)
+    # Configure the block again after a reset and start a new run
+    reset_at = None
+    if "reset" in spec:
+        reset_at = resolve_cycle(spec["reset"], schedule, spacing, tol, ramps_per_hop)
+        if spec["reset"].get("restart", False):
+            cycle = reset_at + RESTART_DELAY
+            for _, name, value in [w for w in writes if w[0] < 0]:
+                writes.append((cycle, name, value))
+                cycle += 2
+            writes.append((cycle, "CTRL", 1))
+            print(f"plant: reset at cycle {reset_at}, run enabled again at cycle {cycle}", flush=True)
     if spec.get("stop_at_end", True):
         writes.append((end, "CTRL", 0))
     timed = sorted((w for w in writes if w[0] >= 0), key=lambda w: w[0])
@@ -239,8 +252,11 @@ def main():
 
     # Size the watchdog from the stimulus and the stream drain
     flags = dict(spec.get("flags", {}))
-    if "reset" in spec:
-        flags["reset_at"] = resolve_cycle(spec["reset"], schedule, spacing, tol, ramps_per_hop)
+    if reset_at is not None:
+        flags["reset_at"] = reset_at
+    for key, value in flags.items():
+        if isinstance(value, dict):
+            flags[key] = reset_at + value["reset"]
     stall = max(int(flags.get("spec_stall_until", 0)), int(flags.get("evt_stall_until", 0)))
     drain = 4 * slots * 130 * (4 if "spec_backpressure" in flags else 1)
     budget = spec.get("budget", max(end, stall) + 2 * decision_latency + drain + 20000)

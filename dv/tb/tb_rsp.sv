@@ -364,7 +364,8 @@ module tb_rsp #(
 
     // Finish a timed write whose access phase just ended
     if (apb_next < apb_cycle.size() && apb_cycle[apb_next] == cycle - 1) begin
-      if ((pready !== 1'b1 || pslverr !== 1'b0) && (reset_at < 0 || cycle - 1 < reset_at)) begin
+      if ((pready !== 1'b1 || pslverr !== 1'b0) &&
+          (reset_at < 0 || cycle - 1 < reset_at || cycle - 1 >= reset_at + 8)) begin
         $display("ERROR: timed write to %03h at cycle %0d: pready %b pslverr %b",
                  apb_addr[apb_next], cycle - 1, pready, pslverr);
         errors++;
@@ -492,6 +493,8 @@ module tb_rsp #(
       record_beat = 0;
       record_presented = 1'b0;
       evt_valid_before = 1'b0;
+      record_hop_seen = 1'b0;
+      hop_beats_left = 0;
     end else begin
       // Note the cycle in which a hop's first record beat is presented
       if (evt_tvalid && record_beat == 0 && !record_presented) begin
