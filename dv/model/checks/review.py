@@ -7,6 +7,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from detections import undetected  # noqa: E402
 from outputs import CheckError, records, ring  # noqa: E402
 from physics import angle_step, span_gain  # noqa: E402
 
@@ -141,6 +142,8 @@ def main():
                 found = span_gain(spec, case_dir, entry, log)
             elif kind == "angle_step":
                 found = angle_step(spec, case_dir, entry, log)
+            elif kind == "undetected":
+                found = undetected(spec, case_dir, entry, log)
             else:
                 raise CheckError(f"unknown check {kind}")
             log(f"{kind}: {'ok' if not found else f'{len(found)} findings'}")
