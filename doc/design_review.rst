@@ -36,7 +36,8 @@ named here runs in ``make test`` and passes.
      - A slot in CANDIDATE, STILL_CHECK or ALARM is held: the tracker keeps
        its position and never kills or reuses it.
      - ``test-top-large-fall-held`` (both slots held through stillness,
-       alarm), ``test-track_large`` (held slots)
+       alarm), ``test-top-large-held-fade`` (a held slot that CFAR no longer
+       detects, alarm), ``test-track_large`` (held slots)
    * - DR-3
      - A slot with an empty or partly filled ring gives total energy 0, a 0/0
        centroid and envelopes at the most negative bin, which reads as a
@@ -138,7 +139,7 @@ named here runs in ``make test`` and passes.
        157 degrees and spreads a single Doppler line.
      - Serious
      - Steering weights are referenced to the array centre.
-     - ``test-top-r2-angle-change`` (small build only)
+     - ``test-top-r2-angle-change``, ``test-top-r2-large-angle-change``
    * - R2-4
      - A person sits still. Receiver noise is flat over the column, its 10%
        envelope is near -5 m/s and enters the swing history, so a later arm

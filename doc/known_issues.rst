@@ -73,14 +73,15 @@ other kind is not excused.
      - At its reset value (0x5000) the floor lies below the noise-only
        columns of the plant, so a sitting person's noise enters the swing
        history unless software raises ``FLOOR``. The tests set it.
-   * - Held slot through a fade of the body
-     - Test gap
-     - In ``test-top-large-fall-held`` the plant's body never fades out of
-       detection, so the case of a held slot that CFAR no longer sees is not
-       shown at the top level. The tracker unit test covers holds.
-   * - Steering phase at an angle change, large build
-     - Test gap
-     - ``test-top-r2-angle-change`` runs in the small build only.
+   * - ``test-top-large-min-spacing``
+     - Failing test
+     - At the minimum ramp spacing of the large build (1,792 cycles) the
+       chirp latency is not constant and a strobe of hop 0 finds no free
+       chirp bank (OVERRUN). The TX0 chirp of a slow-time sample waits until
+       the beamformer has released the previous sample, about 2,693 cycles
+       after the previous TX0 chirp's last sample, so the RTL holds the
+       chirp latency only from about that spacing. The other large-build
+       tests run at 2,800 or more.
    * - Formal proofs
      - Test gap
      - The column-bank ownership of the column engine is not proved, the

@@ -151,16 +151,25 @@ A write of 0 to ``CTRL.ENABLE`` stops the timeline in the next cycle, and a
 later write of 1 starts a new run in the cycle after it, with every generation
 advanced again and the hop numbers restarting at 0. The stopped run still
 beamforms the resolved samples of its unfinished hop. With ``reset_at`` in
-``case.txt`` the model keeps what was finished before the reset, lists nothing
-after it and expects every status register to read zero.
+``case.txt`` the model keeps what was finished before the reset and lists
+nothing of that run after it. If ``CTRL.ENABLE`` is written again after the
+reset, the model starts a new run from the reset values, with every
+generation at 0 before the run start advances it, and the status registers
+hold only what that run sets. Otherwise every status register reads zero.
+
+When both sinks are stalled past the reset (``evt_stall_until`` and
+``spec_stall_until``), the records and columns of the run before it are lost
+with their FIFOs, so the reset may fall while a hop is decided. The first
+record released before the reset stays presented on the stalled sink, and its
+hop end is listed in ``exp_timing.txt`` for the decision latency check.
 
 The model fails, rather than guessing, in these cases:
 
 * A restart, or a reset, that may fall while a unit is still busy with the
   previous run. The model takes a chirp to be finished 4N + 100 cycles after
   its last sample plus two beamformer passes of 8C + 8 cycles per slot, and a
-  hop to be finished after its last record. A run enabled again after a reset
-  is not modelled.
+  hop to be finished after its last record. The ring samples of a hop cut by
+  the reset must also not wait for the decisions of the hop before it.
 * An accepted strobe that finds no surely free chirp bank while a bank's
   read-out may still run. The specification bounds the read-out only by the
   chirp latency, so the model treats a bank as busy until 4N + 100 cycles

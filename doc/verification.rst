@@ -83,11 +83,15 @@ Scenario file
        ramps), ``restart`` (the ramp sequence restarts shifted by cycles),
        ``stray`` (sample sets outside any ramp)
    * - ``reset``
-     - A position as in ``registers`` where ``rst_n`` is pulled low
+     - A position as in ``registers`` where ``rst_n`` is pulled low for eight
+       cycles. With ``"restart": true`` the plant repeats the writes made
+       before the run from 16 cycles after the reset and then sets
+       ``CTRL.ENABLE``.
    * - ``flags``
      - Testbench options copied into ``case.txt``: ``evt_backpressure``,
        ``spec_backpressure``, ``evt_stall_until``, ``spec_stall_until``,
-       ``adc_idle x``
+       ``adc_idle x``. A value ``{"reset": n}`` stands for the cycle n after
+       the reset.
    * - ``extra_ramps``
      - Ramps added to (or removed from) the end of the stimulus
 
@@ -384,6 +388,102 @@ and ``top-trk-small-reuse`` fail against the RTL. The first three show a
 tentative slot (BIRTH above 1) in the track table with its position instead
 of range start 0, span 1 and angle 0. The last shows a slot that died and was
 claimed in one tracker run keep its generation.
+
+Corner cases
+~~~~~~~~~~~~
+
+These tests take the corner cases of the requirements to the top level in
+the build that lacked them, and compare every output with the model. They are
+registered in ``dv/tb/top_corners.mk``. Every case writes the registers its
+outcome depends on, so it does not rest on reset values. The large-build
+cases use a ramp spacing of 2,800 cycles (see the minimum spacing below).
+Cases with a check column also run ``dv/model/checks/review.py`` on what the
+DUT streamed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+     - Case checks
+   * - ``top-large-strobe-faults``
+     - 4
+     - 391,983
+     - Early strobes on TX1 and TX0 (300 and 900 cycles), one early by 12
+       cycles that is accepted, missing TX1 and TX0 strobes, strobe jitter.
+       Each dropped chirp is a gap in its own slow-time sample and the later
+       chirps keep their positions.
+     - Zero gap samples at the five positions, gap counts 3 and 5
+   * - ``top-large-slot-move``
+     - 12
+     - 1,108,777
+     - Slot 0 moved, slot 5 made manual and moved, and slot 1 moved, each in
+       the middle of the column window, so their rings restart with no stale
+       samples
+     -
+   * - ``top-large-close-fall``
+     - 18
+     - 1,646,377
+     - A forward fall close to the sensor with clipped lanes (CLIP, clip
+       flags): candidate at hop 8, alarm at hop 17
+     -
+   * - ``top-large-thresholds``
+     - 12
+     - 1,108,777
+     - Writes in the middle of hops and in load cycles to every unit:
+       ``CFAR`` and ``TRACK`` (tracker), ``CLUTTER`` (clutter filter),
+       ``FLOOR`` and ``BAND`` (features), ``MOTION`` (events), ``GAP_LIMIT``
+       with two gap samples in the window, and ``SLOT_CFG0`` (manual slot).
+       Each applies from the next hop, or from the hop after for a write in
+       a load cycle.
+     -
+   * - ``top-small-thresholds-units``
+     - 12
+     - 393,905
+     - The same writes in the small build at its minimum spacing of 1,920
+     -
+   * - ``top-large-held-fade``
+     - 19
+     - 1,735,977
+     - A forward fall with ``CLUTTER`` 4, tracked slot 1 a candidate at hop
+       9. The body lies still, the clutter filter absorbs it and CFAR no
+       longer finds it, but the held slot survives ``DEATH`` 2 and reaches
+       the alarm at hop 18.
+     - Candidate at hop 9, one generation over hops 9 to 18, no CFAR peak
+       of any rank in the range gate of slot 1 over hops 11 to 17 (from
+       ``act_hp.txt``), alarm at hop 18
+   * - ``top-r2-large-angle-change``
+     - 12
+     - 1,108,777
+     - ``top-r2-angle-change`` in the large build: a still target between
+       angle bins 0 and 1 and a slot whose angle alternates every hop, so
+       the steering phase must not step
+     - The ring phase step at each change within 20 degrees of the float64
+       value
+   * - ``top-large-reset``
+     - 7
+     - 869,327
+     - Both sinks stalled from the start, a reset in the decision of hop 2
+       with records and columns in the FIFOs and hop 3's first chirp in
+       acquisition, an ``ID`` read whose setup phase is the first cycle after
+       reset, the settings written again and a new run of four hops. Nothing
+       of the first run may leave the sinks after the reset.
+     -
+   * - ``top-large-min-spacing``
+     - 3
+     - 206,113
+     - The large build at its minimum ramp spacing of 1,792 cycles: constant
+       chirp latency and no OVERRUN
+     -
+
+The minimum spacing case fails. The TX0 chirp of each slow-time sample waits
+in the RTL until the beamformer has released the previous sample, so the
+chirp latency stays constant only from a spacing of about 2,693 cycles in the
+large build. Probes with this case at 1,900, 2,000 and 2,400 cycles gave
+chirp latencies of 4,786 less the spacing on those chirps, and 1,792 cycles
+led to an overrun in hop 0 (see the known issues).
 
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
