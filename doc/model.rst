@@ -171,15 +171,39 @@ The model fails, rather than guessing, in these cases:
   hop to be finished after its last record. The ring samples of a hop cut by
   the reset must also not wait for the decisions of the hop before it.
 * An accepted strobe that finds no surely free chirp bank while a bank's
-  read-out may still run. The specification bounds the read-out only by the
-  chirp latency, so the model treats a bank as busy until 4N + 100 cycles
-  after its last sample. ``bank_free_latency <cycles>`` in ``case.txt``
-  replaces that bound with an exact figure.
+  read-out may still run. Without ``paced`` (below) the model treats a bank
+  as busy until 4N + 100 cycles after its last sample.
+  ``bank_free_latency <cycles>`` in ``case.txt`` replaces that bound with an
+  exact figure.
 * A record or column that enters its FIFO around the end of a stalled sink
   (``evt_stall_until``, ``spec_stall_until``). Drops while the sink is
   stalled are modelled. Random backpressure is taken to drain both FIFOs
   between hops, so it drops nothing.
 
 The model does not produce cycle timing beyond T_end(h), the release time and
-the status sampling cycle. It does not model the ``LATE`` bit, the register
-read values or the ``irq`` pin.
+the status sampling cycle, except in a paced case. It does not model the
+register read values or the ``irq`` pin.
+
+Paced cases
+-----------
+
+With ``paced`` in ``case.txt`` the model replays the read-out, beamformer and
+release rules of the interface specification (Timing, Below the minimum
+spacing) slot by slot, in ``dv/model/pace.py``. It fixes each complete
+chirp's admission to read-out as the chirp is resolved, so the timeline knows
+the cycle in which each chirp bank is free again and predicts every OVERRUN
+gap. The release of each hop follows the beamformer's end of the hop, and a
+hop released after T_end(h) + L_DEC carries the late flag and sets ``LATE``.
+
+In ``exp_chirps.txt`` a paced chirp reports its admission cycle less 2, the
+last sample set a chirp admitted at once would have had, so the testbench's
+latency monitor checks every admission exactly. A late hop adds its release
+cycle to its line of ``exp_timing.txt``.
+
+A paced case fails in the model when the tracker runs (``TRACK_EN`` set), when
+eight or more resolved slots may wait for issue (the queue limit would hold a
+window), when the beamformer's queue of eight samples could overflow, when a
+hop's swap comes after its hop-end event, and when no pending-hop entry is
+free for a hop. Where the rules admit a chirp before the beamformer has read
+the previous chirp of the same TX, the model logs it and still expects the
+ring sample from the older chirp's own vectors, as the requirements demand.

@@ -56,10 +56,21 @@ class Run:
         budget = int(self.options["budget"]) if "budget" in self.options else None
         latency = self.options.get("bank_free_latency")
         self.timeline = Timeline(build, self.regs, self.adc, self.status,
-                                 None if latency is None else int(latency))
+                                 None if latency is None else int(latency), "paced" in self.options)
         self.timeline.run_until(self.hops, budget, self.stop, self.start)
         self.slots = self.timeline.resolved_slots(self.hops)
         self.completed_hops = [h for h in range(self.hops) if h in self.timeline.t_end]
+
+        # Release times follow the beamformer when the case is paced
+        self.plan = {}
+        if self.timeline.pace is not None:
+            t_end = {h: self.timeline.t_end[h] for h in self.completed_hops}
+            self.plan = self.timeline.pace.releases_of(t_end)
+            late = [h for h in self.plan if self.plan[h][1]]
+            self.log(f"paced read-out: {len(late)} hops released late {late}")
+            for hop, sample, tx, admit, end in self.timeline.pace.overwrites:
+                self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} admitted at cycle "
+                         f"{admit}, before the beamformer ends the sample before in cycle {end}")
         self.log(f"timeline resolved {len(self.slots)} ramp slots, "
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()
@@ -226,6 +237,12 @@ class Run:
                 if slot.hop == h and not slot.gap:
                     clip |= slot.clip
             release = self.timeline.t_end[h] + build.l_dec
+            late = 0
+            if h in self.plan:
+                start, late = self.plan[h]
+                release = start + 3
+                if late:
+                    self.status.error("LATE", start)
             self.release[h] = release
             self.status.irq(IRQ_HOP_DONE, release)
             hop_records = []
@@ -261,7 +278,7 @@ class Run:
                     self.status.irq(IRQ_CANDIDATE, release)
                 f["swing"] = swing
                 hop_records.append(self._record(h, i, entry, s, f, valid, g, gaps, clip,
-                                                alarm_entered, candidate_entered))
+                                                alarm_entered, candidate_entered, late))
                 if entry.live:
                     header = (i | entry.generation << 4 | entry.live << 12 | valid << 13
                               | (g & 0x7F) << 16 | (gaps & 0xFF) << 24)
@@ -282,11 +299,12 @@ class Run:
             self.model.generations = [(g + 1) & 0xFF for g in self.model.generations]
         self.log(f"hop engine produced {len(self.records)} records and {len(self.columns)} columns")
 
-    def _record(self, h, i, entry, s, f, valid, g, gaps, clip, alarm_entered, candidate_entered):
+    def _record(self, h, i, entry, s, f, valid, g, gaps, clip, alarm_entered, candidate_entered,
+                late):
         timer = s.timer if s.state == event.CANDIDATE else s.count if s.state == event.STILL_CHECK else 0
         beat0 = ((h & 0xFFFFFFFF) | i << 32 | entry.generation << 36 | s.state << 44
                  | entry.live << 47 | valid << 48 | f["below_floor"] << 49 | alarm_entered << 50
-                 | candidate_entered << 51 | 0 << 52 | entry.manual << 53
+                 | candidate_entered << 51 | int(late) << 52 | entry.manual << 53
                  | (entry.range_start & 0xFF) << 56)
         beat1 = f["total"] | f["band0"] << 16 | f["band1"] << 32 | (g & 0x7F) << 48 | (gaps & 0xFF) << 56
         beat2 = ((f["c16"] & 0xFFF) | f["d16"] << 16 | (f["env10"] & 0xFF) << 32
@@ -428,7 +446,7 @@ class Model:
         # The sink was stalled from the start, so the first item released stays presented
         first = [item for item in lost if item[1] < self.reset_at][:1]
         if stall_key == "evt_stall_until":
-            self.presented_before_reset = [(h, t_end) for h, release, t_end, _, _ in first]
+            self.presented_before_reset = [(h, t_end, release) for h, release, t_end, _, _ in first]
         return [item for item in items if item[4] >= self.lost_runs]
 
     def _check_reset(self):

@@ -25,8 +25,10 @@ def write_outputs(model, out):
             pair = [run.timeline.slots.get(s.k - s.tx + t) for t in range(build.num_tx)]
             last_ramp = s.tx == build.num_tx - 1
             sample_gap = last_ramp and any(p is None or p.gap for p in pair)
+            # A paced chirp reports the last sample set implied by its admission
+            last = s.last_cycle if s.admitted is None else s.admitted - 2
             chirps.append(f"{s.hop} {s.sample} {s.tx} {int(s.gap)} {s.cause} {s.clip:x} "
-                          f"{int(sample_gap)} {s.last_cycle}")
+                          f"{int(sample_gap)} {last}")
 
         # Channel vectors and hop power
         for s in run.slots:
@@ -47,11 +49,11 @@ def write_outputs(model, out):
     write_lines(out / "exp_hp.txt", hp)
     write_lines(out / "exp_ring.txt", ring)
 
-    # Hop ends of the hops whose records are presented
-    presented = [(h, t_end) for h, t_end in model.presented_before_reset]
-    presented += [(h, t_end) for h, release, t_end, beats in model.records]
-    for h, t_end in presented:
-        line = f"{h} {t_end}"
+    # Hop end of every hop whose records are presented, and the release of a late hop
+    presented = list(model.presented_before_reset)
+    presented += [(h, t_end, release) for h, release, t_end, beats in model.records]
+    for h, t_end, release in presented:
+        line = f"{h} {t_end}" + (f" {release}" if release != t_end + model.build.l_dec else "")
         if not timing or timing[-1] != line:
             timing.append(line)
     write_lines(out / "exp_timing.txt", timing)

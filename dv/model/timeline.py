@@ -6,6 +6,7 @@ import math
 import numpy as np
 
 from common import K_CLUT_MAX, ModelError
+from pace import Pace
 
 CAUSE_NONE, CAUSE_MISSING, CAUSE_WRONG_TX, CAUSE_CUT_SHORT, CAUSE_OVERRUN, CAUSE_REANCHOR = range(6)
 INF = math.inf
@@ -23,16 +24,18 @@ class Slot:
         self.last_cycle = -1
         self.resolved = None
         self.first_sample = None
+        self.admitted = None
 
 
 class Timeline:
-    def __init__(self, build, regs, adc, status, bank_free_latency=None):
+    def __init__(self, build, regs, adc, status, bank_free_latency=None, paced=False):
         self.build = build
         self.regs = regs
         self.adc = adc
         self.status = status
         self.read_out = 4 * build.n + K_CLUT_MAX if bank_free_latency is None else bank_free_latency
-        self.read_out_known = bank_free_latency is not None
+        self.read_out_known = bank_free_latency is not None or paced
+        self.pace = Pace(build, self.hop_set) if paced else None
         self.loads = {0: -1}
         self.slots = {}
         self.t_end = {}
@@ -62,6 +65,8 @@ class Timeline:
         slot.cause = cause
         slot.gap = cause != CAUSE_NONE
         slot.resolved = cycle
+        if self.pace is not None:
+            slot.admitted = self.pace.add(slot, cycle)
         last = self.build.ramps_per_hop - 1
         if k % self.build.ramps_per_hop == last:
             self.t_end[slot.hop] = cycle
@@ -107,8 +112,13 @@ class Timeline:
     def _complete(self, cycle):
         k, bank, start = self.acq
         self.acq = None
-        self.banks[bank] = (cycle, cycle + self.read_out)
         slot = self._resolve(k, cycle, CAUSE_NONE)
+        if slot.admitted is None:
+            self.banks[bank] = (cycle, cycle + self.read_out)
+        else:
+            # The bank is read in the 2N cycles after the chirp's admission
+            last_read = slot.admitted + 2 * self.build.n
+            self.banks[bank] = (last_read, last_read)
         slot.last_cycle = cycle
         slot.first_sample = start
         lanes = self.adc.samples[start:start + self.build.n]

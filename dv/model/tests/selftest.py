@@ -26,6 +26,7 @@ from ingest import ingest  # noqa: E402
 from model import Model  # noqa: E402
 from rfft import range_profiles  # noqa: E402
 from run_model import write_outputs  # noqa: E402
+from timeline import Timeline  # noqa: E402
 
 FAILURES = []
 
@@ -447,11 +448,30 @@ def test_timeline():
     model = Model(tmp / "overrun")
     model.hops = 1
     model.timeline = None
-    from timeline import Timeline
     timeline = Timeline(model.build, model.regs, model.adc, model.status, 500).run_until(1)
     causes = [timeline.slots[k].cause for k in range(8)]
     # Banks free 500 cycles after the last sample: ramps 2 and 5 find both busy
     check(causes == [0, 0, 4, 0, 0, 4, 0, 0], f"overrun causes {causes}")
+
+    step("paced read-out: each chirp waits for the release of the sample before")
+    def fast(k, entry):
+        entry["strobe"] = START + k * 1000
+        entry["first"] = entry["strobe"] + 1
+    events = schedule("small", 12, fast)
+    stimulus.write_case(tmp / "paced", "small", 12, spacing=1000, tol=20, hops=0, events=events,
+                        options={"paced": 1})
+    model = Model(tmp / "paced")
+    timeline = Timeline(model.build, model.regs, model.adc, model.status, None, True).run_until(1)
+    admitted = [timeline.slots[k].admitted for k in range(10)]
+
+    # 4N + K_CLUT - 1 to the beamformer, then a pass of S (8C + 8) + 23 and the release
+    period = 4 * N_SMALL + 38 - 1 + 1 + 2 * (8 * 4 + 8) + 23 + 1
+    check(admitted == [START + N_SMALL + 2 + period * k for k in range(10)],
+          f"admissions {admitted}")
+
+    # A bank is read for 2N cycles after admission, so strobe 10 finds both busy
+    causes = [timeline.slots[k].cause for k in range(11)]
+    check(causes == [0] * 10 + [4], f"paced causes {causes}")
 
 
 # Tracker
