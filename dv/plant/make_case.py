@@ -53,10 +53,15 @@ class Scene:
 def build_schedule(spec, ramps, num_tx, spacing, first, samples, rng):
     """Nominal strobe and sample timing of every ramp, then the faults."""
     jitter = spec.get("jitter", 0)
+    changes = {change["ramp"]: change["spacing"] for change in spec.get("spacing_changes", [])}
     schedule = []
+    nominal = first
     for ramp in range(ramps):
+        if ramp:
+            spacing = changes.get(ramp, spacing)
+            nominal += spacing
         offset = int(rng.integers(-jitter, jitter + 1)) if jitter else 0
-        schedule.append({"ramp": ramp, "cycle": first + ramp * spacing + offset,
+        schedule.append({"ramp": ramp, "cycle": nominal + offset,
                          "tx": ramp % num_tx, "phys_tx": ramp % num_tx,
                          "strobe": True, "keep": samples, "present": True})
     strays = []

@@ -450,6 +450,10 @@ module tb_rsp #(
       if (words[0].atoi() == hop) begin
         found = 1'b1;
         t_end = words[1].atoi();
+        target = t_end + L_DEC;
+
+        // A hop released late carries its release cycle as a third field
+        if (words.size() > 2) target = words[2].atoi();
       end
     end
     if (!found) begin
@@ -457,15 +461,14 @@ module tb_rsp #(
       errors++;
       return;
     end
-    target = t_end + L_DEC;
     $fdisplay(fd_timing, "%0d %0d", hop, presented - L_DEC);
     if (presented - t_end < dec_min) dec_min = presented - t_end;
     if (presented - t_end > dec_max) dec_max = presented - t_end;
     if (fifo_empty) begin
       dec_exact++;
       if (presented != target) begin
-        $display("ERROR: hop %0d records presented at cycle %0d, expected T_end %0d + L_DEC %0d = %0d",
-                 hop, presented, t_end, L_DEC, target);
+        $display("ERROR: hop %0d records presented at cycle %0d, expected %0d (T_end %0d)",
+                 hop, presented, target, t_end);
         errors++;
       end
     end else if (presented < target) begin
