@@ -94,12 +94,15 @@ other kind is not excused.
        restart while the pipeline may still be busy.
        ``test-top-dr-enable-restart`` therefore gives the model the enable
        write at a later cycle that yields the same outputs.
-   * - OVERRUN and the released-late flag at the top level
-     - Test gap
-     - No top-level case reaches an overrun or a late release. The ingest
-       unit test covers overrun and the event unit test covers late hops;
-       the specification gives the bank and release times under Timing
-       (Below the minimum spacing), and the model does not use them yet.
+   * - ``test-top-small-overrun``
+     - Failing test
+     - After the OVERRUN gap of hop 0, sample 10, the gap's channel-vector
+       release admits chirp 12 to read-out before the beamformer has read
+       chirp 11, so one ring sample of hop 0 (sample 11, slot 1 at range bin
+       0) is beamformed partly from chirp 12. The read-out rules of the
+       specification (Timing, Below the minimum spacing) let any release
+       free the channel vectors of both TX. The requirements allow no
+       corrupted ring sample after an overrun.
    * - Channel-vector release below the minimum spacing
      - Weakness
      - Every ``cv_release`` frees the channel-vector groups of both TX,
@@ -111,8 +114,9 @@ other kind is not excused.
        chirp. At or above the minimum spacing the next chirp of a TX writes
        its vectors only after the beamformer has read the previous ones (by
        about 160 cycles in the large build, found by working through the
-       timing rules), so this does not occur there. No test checks the ring
-       data of such a sample.
+       timing rules), so this does not occur there.
+       ``test-top-small-overrun`` shows one such ring sample after an
+       overrun.
    * - Mutants M12 and M29
      - Weakness
      - Both are proved equivalent with SymbiYosys under an input rule (lane

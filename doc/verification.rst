@@ -90,10 +90,15 @@ Scenario file
    * - ``flags``
      - Testbench options copied into ``case.txt``: ``evt_backpressure``,
        ``spec_backpressure``, ``evt_stall_until``, ``spec_stall_until``,
-       ``adc_idle x``. A value ``{"reset": n}`` stands for the cycle n after
+       ``adc_idle x``, and ``paced`` for the model's read-out timing below
+       the minimum spacing (``doc/model.rst``). A value ``{"reset": n}`` stands for the cycle n after
        the reset.
    * - ``extra_ramps``
      - Ramps added to (or removed from) the end of the stimulus
+   * - ``spacing_changes``
+     - A list of ``{"ramp", "spacing"}``: from that ramp on, strobes follow
+       each other at the new spacing (the case writes ``RAMP_SPACING`` to
+       match)
 
 The plant always writes ``RAMP_SPACING``, ``RAMP_TOL`` and ``IRQ_ENABLE``
 before the run, and clears ``CTRL.ENABLE`` half a ramp spacing after the last
@@ -309,8 +314,10 @@ and a rising ``irq``.
    * - Record and column stalled
      - ``top-small-backpressure``, ``top-small-stall``
 
-Chirp cause 4 (OVERRUN) and the released-late flag are not reached, because
-they need a ramp spacing below the minimum.
+Chirp cause 4 (OVERRUN) and the released-late flag need a ramp spacing below
+the minimum. They are reached by the paced corner cases
+(``top-small-overrun``, ``top-large-overrun``, ``top-small-late``,
+``top-large-late``).
 
 Coverage build
 ~~~~~~~~~~~~~~
@@ -477,6 +484,41 @@ DUT streamed.
      - The large build at its minimum ramp spacing of 1,792 cycles: constant
        chirp latency and no OVERRUN
      -
+   * - ``top-small-overrun``
+     - 8
+     - 241,925
+     - A spacing of 1,000 cycles for hops 0 to 3, then 2,400. Chirps wait for
+       read-out until a strobe of hop 0 finds both banks busy (OVERRUN: sticky
+       bit, ERROR interrupt, a gap in its own slow-time sample). Every later
+       chirp and hop at 2,400 is clean.
+     -
+   * - ``top-large-overrun``
+     - 5
+     - 446,377
+     - A spacing of 1,700 cycles in hop 2 and 2,800 around it, with one
+       OVERRUN in hop 2 and clean hops 3 and 4
+     -
+   * - ``top-small-late``
+     - 6
+     - 234,625
+     - A spacing of 1,100 cycles in hop 2, so the chirps of the hop fall
+       behind, its records are released 324 cycles late with the late flag
+       and LATE is set, but no bank overruns
+     -
+   * - ``top-large-late``
+     - 6
+     - 482,066
+     - ``RAMP_SPACING`` 2,400 with ``RAMP_TOL`` 600, and the front end
+       sending ramps 12 of hop 2 to 0 of hop 3 at 1,800 cycles, each strobe
+       accepted early. Hop 2 is released 118 cycles late.
+     -
+
+The overrun and late cases run the model paced (``doc/model.rst``), so it
+predicts the admission of every chirp to read-out, each OVERRUN and each
+release from the specification's timing rules below the minimum spacing, and
+the testbench checks each of them to the cycle. ``TRACK_EN`` is clear in
+these cases, because the model does not pace the tracker.
+``top-small-overrun`` fails on one ring sample (see the known issues).
 
 The minimum spacing case fails. The TX0 chirp of each slow-time sample waits
 in the RTL until the beamformer has released the previous sample, so the
