@@ -16,7 +16,7 @@ from track import cfar_peaks  # noqa: E402
 
 
 def run_settings(spec):
-    """Per-hop parameters of the registers written before the run."""
+    """Per-hop parameters of the registers written before the run (later writes are not read)."""
     shadow = ShadowSet(Build(spec["build"]))
     for write in spec.get("registers", []):
         if write.get("at", "pre") == "pre":
@@ -31,9 +31,13 @@ def hop_power(case_dir):
 
 def undetected(spec, case_dir, options, log):
     """No CFAR peak, of any rank, lies in the range gate of the slot over the hops."""
-    params = run_settings(spec)
-    params["max_det"] = len(next(iter(hop_power(case_dir).values()), []))
     power = hop_power(case_dir)
+    if not power:
+        raise CheckError("act_hp.txt holds no hop power")
+
+    # Keep every peak, not only the MAX_DET that the tracker takes
+    params = run_settings(spec)
+    params["max_det"] = len(next(iter(power.values())))
     slot = options["slot"]
     low, high = options["hops"]
     positions = {r["hop"]: (r["range_start"], r["span"]) for r in records(case_dir)
