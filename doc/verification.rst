@@ -175,7 +175,9 @@ chirp's value on every chirp and lie inside 4N to 4N + 100 and under the
 target (1,500 cycles small, 2,600 large). The decision latency runs from
 T_end(h) (``exp_timing.txt``) to the first presented beat of hop h's first
 record. When ``tvalid`` was low in the cycle before, the beat must appear at
-exactly T_end(h) + L_DEC. Otherwise it must not appear earlier.
+exactly T_end(h) + L_DEC. Otherwise it must not appear earlier. For a hop
+that the model expects to be released late, its line in ``exp_timing.txt``
+carries the release cycle, which then takes the place of T_end(h) + L_DEC.
 
 Checkers
 ~~~~~~~~
@@ -403,7 +405,8 @@ These tests take the corner cases of the requirements to the top level in
 the build that lacked them, and compare every output with the model. They are
 registered in ``dv/tb/top_corners.mk``. Every case writes the registers its
 outcome depends on, so it does not rest on reset values. The large-build
-cases use a ramp spacing of 2,800 cycles (see the minimum spacing below).
+cases run at a ramp spacing of 2,800 cycles where the table gives no other
+figure (see the minimum spacing below).
 Cases with a check column also run ``dv/model/checks/review.py`` on what the
 DUT streamed.
 
@@ -472,9 +475,10 @@ DUT streamed.
    * - ``top-large-reset``
      - 7
      - 869,327
-     - Both sinks stalled from the start, a reset in the decision of hop 2
-       with records and columns in the FIFOs and hop 3's first chirp in
-       acquisition, an ``ID`` read whose setup phase is the first cycle after
+     - At a spacing of 3,700 cycles, so that the chirp path is idle between
+       a chirp's beamforming and the next chirp's last sample: both sinks
+       stalled from the start, a reset in the decision of hop 2 with records
+       and columns in the FIFOs and hop 3's first chirp in acquisition, an ``ID`` read whose setup phase is the first cycle after
        reset, the settings written again and a new run of four hops. Nothing
        of the first run may leave the sinks after the reset.
      -
