@@ -2,6 +2,7 @@
 
 from common import ModelError
 
+# Clutter latency of each build and the queue depths of the specification
 K_CLUT = {"small": 38, "large": 45}
 QUEUE_LIMIT = 8
 BF_QUEUE = 8
@@ -32,7 +33,6 @@ class Pace:
         self.b = {}
         self.v = {}
         self.hop_v = {}
-        self.admissions = {}
         self.overwrites = []
 
     # Slot queue
@@ -46,7 +46,7 @@ class Pace:
         else:
             issue = self._admit(slot, earliest)
             d = issue + 4 * self.build.n + self.k_clut - 1
-        self._check_queue(k, cycle, issue)
+        self._check_queue(k, cycle)
         self.slots[k] = (cycle, issue)
         self.last_issue = issue
         self.last_d = d
@@ -81,10 +81,9 @@ class Pace:
         self.last_admit = admit
         self.last_admit_tx[slot.tx] = admit
         self.last_admit_sample[slot.tx] = 16 * slot.hop + slot.sample
-        self.admissions[slot.k] = admit
         return admit
 
-    def _check_queue(self, k, cycle, issue):
+    def _check_queue(self, k, cycle):
         waiting = [j for j, (resolved, issued) in self.slots.items() if resolved < cycle and issued >= cycle]
         if len(waiting) + 1 >= QUEUE_LIMIT:
             raise ModelError(f"slot {k} at cycle {cycle}: {len(waiting)} slots wait for issue, so the "
