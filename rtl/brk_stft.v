@@ -206,11 +206,31 @@ module brk_stft #(
   end
 
   // Ring reads, oldest sample first
-  wire [STFT_LOG2-1:0] ring_index;
-  wire                 read_zero;
+  wire read_zero;
 
-  assign ring_index = {hop_reg[2:0] + 3'd1, 4'd0} + sample_reg;
-  assign read_zero  = ({2'b00, sample_reg} < zero_limit_reg);
+  assign read_zero = ({2'b00, sample_reg} < zero_limit_reg);
+
+  // Register the ring read port from the next state, because it drives the
+  // address pins of every ring macro.
+  reg                  ring_en_reg;
+  reg  [   SLOT_W-1:0] ring_slot_reg;
+  reg  [STFT_LOG2-1:0] ring_index_reg;
+  wire [          2:0] ring_hop_next;
+
+  assign ring_hop_next = hop_accept ? bf_hop_hop[2:0] : hop_reg[2:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_en_reg <= 1'b0;
+    end else begin
+      ring_en_reg <= (state_next == ST_READ);
+    end
+  end
+
+  always @(posedge clk) begin
+    ring_slot_reg  <= slot_next;
+    ring_index_reg <= {ring_hop_next + 3'd1, 4'd0} + sample_next;
+  end
 
   // Tags alongside the ring read latency
   reg [1:0] tag_valid_reg;
@@ -647,8 +667,8 @@ module brk_stft #(
       .rd_data(col_rd_data)
   );
 
-  assign ring_rd_en = reading;
-  assign ring_rd_addr = {slot_reg, ring_index};
+  assign ring_rd_en = ring_en_reg;
+  assign ring_rd_addr = {ring_slot_reg, ring_index_reg};
   assign read_done = read_done_reg;
   assign col_bin_valid = bin_valid;
   assign col_bin_data = power;
