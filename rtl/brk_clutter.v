@@ -223,9 +223,18 @@ module brk_clutter #(
     end
   end
 
+  // Give the background addresses registers of their own, because they drive
+  // the address pins of every background macro. The keep attribute stops
+  // synthesis from joining them with the equal tag registers.
+  (* keep *)
+  reg [CV_AW-1:0] bg_rd_addr_reg;
+  (* keep *)
+  reg [CV_AW-1:0] bg_wr_addr_reg;
+
   always @(posedge clk) begin
-    in_tag_reg <= point_tag;
-    in_x_reg   <= prof_data;
+    in_tag_reg     <= point_tag;
+    in_x_reg       <= prof_data;
+    bg_rd_addr_reg <= point_tag[TG_ADDR_LSB+:CV_AW];
   end
 
   wire              bg_rd_en;
@@ -236,7 +245,7 @@ module brk_clutter #(
   wire [2*BG_W-1:0] bg_wr_data;
 
   assign bg_rd_en   = in_valid_reg & ~in_tag_reg[TG_SEED];
-  assign bg_rd_addr = in_tag_reg[TG_ADDR_LSB+:CV_AW];
+  assign bg_rd_addr = bg_rd_addr_reg;
 
   brk_ram_1r1w #(
       .DEPTH(NUM_CH * NUM_BINS),
@@ -377,7 +386,6 @@ module brk_clutter #(
   reg  [2*BG_TOP_W-1:0] upd1_bg_top_reg;
   reg  [2*BG_TOP_W-1:0] upd1_step_top_reg;
   reg                   upd2_valid_reg;
-  reg  [     CV_AW-1:0] upd2_addr_reg;
   reg  [    2*BG_W-1:0] upd2_bg_reg;
 
   wire [2*BG_SPLIT-1:0] upd1_low_next;
@@ -418,12 +426,12 @@ module brk_clutter #(
     upd1_carry_reg    <= upd1_carry_next;
     upd1_bg_top_reg   <= {out_bg_reg[BG_W+BG_SPLIT+:BG_TOP_W], out_bg_reg[BG_SPLIT+:BG_TOP_W]};
     upd1_step_top_reg <= upd1_step_top_next;
-    upd2_addr_reg     <= upd1_addr_reg;
+    bg_wr_addr_reg    <= upd1_addr_reg;
     upd2_bg_reg       <= upd2_bg_next;
   end
 
   assign bg_wr_en   = upd2_valid_reg;
-  assign bg_wr_addr = upd2_addr_reg;
+  assign bg_wr_addr = bg_wr_addr_reg;
   assign bg_wr_data = upd2_bg_reg;
 
   // Channel-vector memory, read by the beamformer and the tracker
