@@ -40,13 +40,13 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - 3
      - 1 s
    * - ``fifo``, task ``ram``
-     - ``brk_fifo``, DEPTH 8, WIDTH 513 (RAM and prefetch queue)
+     - ``brk_fifo``, DEPTH 8, WIDTH 513 (RAM and head queue)
      - 3
-     - 2 s
+     - 3 s
    * - ``event``, tasks ``small`` and ``large``
-     - ``brk_event``, both builds
+     - ``brk_event``, both builds, with the record FIFO in its RAM form
      - 4
-     - 1 s and 2 s
+     - 3 s and 8 s
    * - ``regs``, tasks ``small`` and ``large``
      - ``brk_regs``, both builds
      - 3
@@ -83,11 +83,10 @@ Properties
      - A word chosen by the prover is read out at its turn with the value it
        was written with, so no word is lost, duplicated or reordered. The count
        steps by exactly the accepted writes and reads, never exceeds DEPTH,
-       ``full`` is high exactly at DEPTH and the head is never shown at a
-       count of zero. In the flop build ``empty`` is high exactly at a count
-       of zero. In the RAM build a stored word reaches the head within three
-       cycles. Writes to a full FIFO and reads from an empty one are left
-       free, because the FIFO drops them.
+       ``full`` is high exactly at DEPTH and ``empty`` is high exactly at a
+       count of zero, in the flop and the RAM build alike. Writes to a full
+       FIFO and reads from an empty one are left free, because the FIFO drops
+       them.
    * - ``event``
      - Every slot state code is legal. The held flag is high exactly in
        CANDIDATE, STILL_CHECK and ALARM, and the alarm flag exactly in ALARM.

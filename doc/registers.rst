@@ -54,8 +54,8 @@ RAM mapping
 -----------
 
 ``brk_ram_1p`` and ``brk_ram_1r1w`` keep their behavioural arrays unless
-``BRK_MACROS`` is defined, as it is for synthesis. With it, an array over
-4,096 bits is tiled from ASAP7 macros, and a smaller one stays in flops. The
+``BRK_MACROS`` is defined, as it is for synthesis. With it, an array of 4,096
+bits or more is tiled from ASAP7 macros, and a smaller one stays in flops. The
 wrapper picks the macro whose tiling takes the least area including a 2 um
 placement halo, selects the row with the registered upper address bits after
 the macro and registers the result, so read data is valid exactly two cycles
@@ -77,11 +77,15 @@ files is tied high. Simulation models of these macros are in ``syn/models``
 (``syn/models/macros.f``). The register file model returns unknown data when a
 word is read and written in one cycle, which the wrappers' users must avoid.
 
-``brk_fifo`` keeps up to 4,096 bits in flops. A larger FIFO stores its words
-in ``brk_ram_1r1w`` and keeps a prefetch queue of four words in flops, which
-covers the two reads in flight, so it sustains one read a cycle. ``rd_data``
-shows the head whenever ``empty`` is low, ``count`` includes the words in the
-prefetch queue, and a write reaches the head four cycles later.
+``brk_fifo`` keeps less than 4,096 bits in flops. A FIFO of 4,096 bits or
+more stores its words in ``brk_ram_1r1w`` and keeps the head in a queue of four
+words in flops. A word written while the RAM is empty and the queue has room
+goes straight into the queue, and while the RAM holds words it keeps at least
+three of them queued, which covers the two reads in flight. Both forms
+therefore behave alike at their ports: ``empty`` is low exactly when ``count``
+is above zero, ``rd_data`` shows the head in the cycle after its write, and
+one read a cycle is sustained. The record FIFO of ``brk_event`` (64 x 64
+bits) is mapped to one ``fakeregfile_64x64`` in this way.
 
 ``make test-mem`` and ``make test-mem_macros`` check both wrappers and the
 FIFO at the array sizes of both builds, behavioural and macro-mapped.

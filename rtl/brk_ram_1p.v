@@ -20,7 +20,7 @@ module brk_ram_1p #(
 `else
   localparam MACROS_ON = 0;
 `endif
-  localparam USE_MACRO = MACROS_ON && (DEPTH * WIDTH > FLOP_LIMIT);
+  localparam USE_MACRO = MACROS_ON && (DEPTH * WIDTH >= FLOP_LIMIT);
 
   // Macro kinds
   localparam KIND_256X64 = 0;

@@ -21,7 +21,7 @@ module brk_ram_1r1w #(
 `else
   localparam MACROS_ON = 0;
 `endif
-  localparam USE_MACRO = MACROS_ON && (DEPTH * WIDTH > FLOP_LIMIT);
+  localparam USE_MACRO = MACROS_ON && (DEPTH * WIDTH >= FLOP_LIMIT);
 
   // Register file kinds
   localparam KIND_128X64 = 0;

@@ -72,8 +72,17 @@ module event_formal #(
   wire [        2:0] rel_beat = u_event.rel_beat_reg;
   wire [        6:0] fifo_count = u_event.fifo_count;
   wire [        1:0] out_beat = u_event.out_beat_reg;
-  wire [        5:0] wr_ptr = u_event.u_fifo.g_flops.wr_ptr_reg;
-  wire [        5:0] rd_ptr = u_event.u_fifo.g_flops.rd_ptr_reg;
+  wire [        5:0] wr_ptr = u_event.u_fifo.g_ram.wr_ptr_reg;
+  wire [        5:0] rd_ptr = u_event.u_fifo.g_ram.rd_ptr_reg;
+  wire [        6:0] stored = u_event.u_fifo.g_ram.stored_reg;
+  wire [        1:0] flight = u_event.u_fifo.g_ram.flight_reg;
+  wire [        1:0] slot_read = u_event.u_fifo.g_ram.flight_slot_reg[0];
+  wire [        1:0] slot_arriving = u_event.u_fifo.g_ram.flight_slot_reg[1];
+  wire [        1:0] queue_rd = u_event.u_fifo.g_ram.queue_rd_reg;
+  wire [        1:0] queue_wr = u_event.u_fifo.g_ram.queue_wr_reg;
+  wire [        6:0] reserved = fifo_count - stored;
+  wire [        1:0] place_read = slot_read - queue_rd;
+  wire [        1:0] place_arriving = slot_arriving - queue_rd;
 
   // Start in reset
   reg init_reg = 1'b1;
@@ -167,7 +176,14 @@ module event_formal #(
       if (tvalid && tlast) a_tlast_fourth : assert (out_beat == 2'd3);
 
       a_fifo_count : assert (fifo_count <= 7'd64);
-      a_fifo_ptr : assert (wr_ptr == rd_ptr + fifo_count[5:0]);
+      a_fifo_ptr : assert (wr_ptr == rd_ptr + stored[5:0]);
+      a_fifo_stored : assert (stored <= fifo_count);
+      a_fifo_reserved : assert (reserved <= 7'd4);
+      a_fifo_queue : assert (queue_wr == queue_rd + reserved[1:0]);
+      if (stored != 7'd0) a_fifo_kept : assert (reserved >= 7'd3);
+      if (flight[0]) a_fifo_read_place : assert (place_read >= 2'd2 && {5'd0, place_read} < reserved);
+      if (flight[1]) a_fifo_arriving_place : assert (place_arriving >= 2'd1 && {5'd0, place_arriving} < reserved);
+      if (flight == 2'b11) a_fifo_flight_order : assert (slot_read == slot_arriving + 1'b1);
       if (write_pos_reg != 2'd0) a_record_room : assert (fifo_count + 7'd4 - write_pos_reg <= 7'd64);
       a_write_part : assert (write_pos_reg == ((beat_valid && !drop_hold && !beat_first) ? past_part_reg : 2'd0));
       if (beat_valid) a_first_part : assert (beat_first == (past_part_reg == 2'd0));

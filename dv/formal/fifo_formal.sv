@@ -15,7 +15,7 @@ module fifo_formal #(
 
   localparam CW = $clog2(DEPTH) + 1;
   localparam [CW-1:0] FULL_COUNT = DEPTH;
-  localparam USE_RAM = (DEPTH * WIDTH) > 4096;
+  localparam USE_RAM = (DEPTH * WIDTH) >= 4096;
   localparam LOW_W = (WIDTH < 8) ? WIDTH : 8;
 
   // Compare the low lanes and the top lane only. Every lane takes the same
@@ -96,14 +96,6 @@ module fifo_formal #(
     end
   end
 
-  // Count the cycles a stored word is not yet shown
-  reg [2:0] hidden_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || clear || !empty || count == {CW{1'b0}}) hidden_reg <= 3'd0;
-    else if (hidden_reg != 3'd7) hidden_reg <= hidden_reg + 1'b1;
-  end
-
   // Check order, occupancy and flags
   always @(posedge clk) begin
     if (!init_reg && rst_n) begin
@@ -112,8 +104,7 @@ module fifo_formal #(
       a_count_range : assert (count <= FULL_COUNT);
       a_full_count : assert (full == (count == FULL_COUNT));
       if (!empty) a_head_stored : assert (count != {CW{1'b0}});
-      if (!USE_RAM) a_empty_count : assert (empty == (count == {CW{1'b0}}));
-      else a_head_latency : assert (hidden_reg <= 3'd3);
+      a_empty_count : assert (empty == (count == {CW{1'b0}}));
       if (past_valid_reg) begin
         a_count_step : assert (count == past_count_reg + {{(CW - 1) {1'b0}}, past_push_reg} -
                                         {{(CW - 1) {1'b0}}, past_pop_reg});
@@ -151,32 +142,36 @@ module fifo_formal #(
       wire [  AW-1:0] rd_ptr = u_fifo.g_ram.rd_ptr_reg;
       wire [  CW-1:0] stored = u_fifo.g_ram.stored_reg;
       wire [     1:0] flight = u_fifo.g_ram.flight_reg;
-      wire [     2:0] queued = u_fifo.g_ram.queue_count_reg;
+      wire [     1:0] slot_read = u_fifo.g_ram.flight_slot_reg[0];
+      wire [     1:0] slot_arriving = u_fifo.g_ram.flight_slot_reg[1];
       wire [     1:0] queue_rd = u_fifo.g_ram.queue_rd_reg;
       wire [     1:0] queue_wr = u_fifo.g_ram.queue_wr_reg;
-      wire [  CW-1:0] before_ram = queued + flight[1] + flight[0];
-      wire [  CW-1:0] ram_ahead = ahead_reg - before_ram;
+      wire [  CW-1:0] reserved = count - stored;
+      wire [     1:0] place_read = slot_read - queue_rd;
+      wire [     1:0] place_arriving = slot_arriving - queue_rd;
+      wire [  CW-1:0] ram_ahead = ahead_reg - reserved;
 
       always @(posedge clk) begin
         if (!init_reg && rst_n) begin
           a_ptr_range : assert (wr_ptr < DEPTH_WORD && rd_ptr < DEPTH_WORD);
           a_ptr_gap : assert (wr_ptr == wrap({1'b0, rd_ptr} + stored[AW:0]));
-          a_count_parts : assert (count == stored + before_ram);
-          a_queue_room : assert (queued <= 3'd4 && before_ram <= 3'd4);
-          a_stored_range : assert (stored <= DEPTH_WORD);
-          a_queue_gap : assert (queue_wr == queue_rd + queued[1:0]);
-          if (empty && hidden_reg >= 3'd1) a_head_fetched : assert (flight != 2'b00);
-          if (empty && hidden_reg >= 3'd2) a_head_arriving : assert (flight[1]);
+          a_stored_range : assert (stored <= count && stored <= DEPTH_WORD);
+          a_queue_room : assert (reserved <= 4);
+          a_queue_gap : assert (queue_wr == queue_rd + reserved[1:0]);
+          if (stored != {CW{1'b0}}) a_queue_kept : assert (reserved >= 3);
           if (flight[0]) a_read_issued : assert (u_fifo.g_ram.u_ram.g_model.rd_en_reg);
+          if (flight[0]) a_read_place : assert (place_read >= 2'd2 && place_read < reserved);
+          if (flight[1]) a_arriving_place : assert (place_arriving >= 2'd1 && place_arriving < reserved);
+          if (flight == 2'b11) a_flight_order : assert (slot_read == slot_arriving + 1'b1);
           if (tracking_reg) begin
-            if (ahead_reg < queued) begin
-              a_tracked_queued : assert (lanes(u_fifo.g_ram.queue[queue_rd + ahead_reg[1:0]]) == lanes(value_reg));
-            end else if (flight[1] && ahead_reg == queued) begin
+            if (ahead_reg >= reserved) begin
+              a_tracked_stored : assert (lanes(u_fifo.g_ram.u_ram.g_model.mem[wrap({1'b0, rd_ptr} + ram_ahead[AW:0])]) == lanes(value_reg));
+            end else if (flight[1] && ahead_reg[1:0] == place_arriving) begin
               a_tracked_arriving : assert (lanes(u_fifo.g_ram.u_ram.rd_data) == lanes(value_reg));
-            end else if (flight[0] && ahead_reg == queued + flight[1]) begin
+            end else if (flight[0] && ahead_reg[1:0] == place_read) begin
               a_tracked_read : assert (lanes(u_fifo.g_ram.u_ram.g_model.array_out_reg) == lanes(value_reg));
             end else begin
-              a_tracked_stored : assert (lanes(u_fifo.g_ram.u_ram.g_model.mem[wrap({1'b0, rd_ptr} + ram_ahead[AW:0])]) == lanes(value_reg));
+              a_tracked_queued : assert (lanes(u_fifo.g_ram.queue[queue_rd + ahead_reg[1:0]]) == lanes(value_reg));
             end
           end
         end

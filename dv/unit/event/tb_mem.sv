@@ -145,6 +145,10 @@ module tb_mem_fifo #(
         errors++;
         $error("FIFO %0d x %0d count %0d, expected %0d", DEPTH, WIDTH, count, model.size());
       end
+      if (empty !== (model.size() == 0)) begin
+        errors++;
+        $error("FIFO %0d x %0d empty flag wrong", DEPTH, WIDTH);
+      end
       if (rd_en) begin
         reads++;
         if (model.size() == 0 || rd_data !== model[0]) begin
@@ -309,7 +313,7 @@ module tb_mem;
 
   initial begin
 `ifdef BRK_MACROS
-    $display("tb_mem: arrays over 4,096 bits mapped to macros");
+    $display("tb_mem: arrays of 4,096 bits or more mapped to macros");
 `else
     $display("tb_mem: behavioural arrays");
 `endif
