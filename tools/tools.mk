@@ -46,6 +46,17 @@ synth-unit:
 	  > $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log; exit 1; }
 	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log | head -n 20
 
+# Registers and cells of every unit of a build: make synth-units BUILD=small
+SYNTH_UNITS = brk_regs brk_ingest brk_rfft brk_clutter brk_track brk_bf brk_stft brk_feat brk_event
+
+.PHONY: synth-units
+synth-units:
+	@for unit in $(SYNTH_UNITS); do \
+	  echo "== synthesis of $$unit, $(BUILD) build"; \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit BUILD=$(BUILD) > /dev/null || exit 1; \
+	done
+	@python3 tools/unit_table.py $(BUILD_DIR)/synth $(BUILD) $(SYNTH_UNITS) | tee $(BUILD_DIR)/synth/units-$(BUILD).txt
+
 # Gate-level simulation
 include tools/gls.mk
 
