@@ -42,7 +42,8 @@ Release
 The staged records of two hops are held in flops (161 bits per slot). When the
 head entry's counter reaches zero and all of its decisions are made, the
 release engine reads one beat a cycle. Each beat is registered once and then
-written to the record FIFO, which is a ``brk_fifo`` of 64 beats in flops.
+written to the record FIFO, a ``brk_fifo`` of 64 beats that synthesis maps to
+one register file macro with the head kept in flops.
 
 .. list-table::
    :header-rows: 1

@@ -90,7 +90,8 @@ Results
 
 The RTL changed between the runs, so each row names the netlist it ran on by
 its size. Every netlist had 2 ``fakeram_256x64`` and 26
-``fakeregfile_128x64`` macros. Run times are for the simulation alone on a
+``fakeregfile_128x64`` macros, and the netlist of 183,413 cells also has the
+``fakeregfile_64x64`` of the record FIFO. Run times are for the simulation alone on a
 shared eight-core machine, and they vary with its load. Synthesis, when it is
 needed, adds about a minute.
 
@@ -112,6 +113,11 @@ needed, adds about a minute.
      - As above
      - PASS
      - 81 s
+   * - ``small_reset`` (default)
+     - 183,413 and 47,427
+     - As above
+     - PASS
+     - 357 s
    * - ``small_faults``
      - 178,087 and 50,757
      - 8 records, 4 columns, status (``ERR_STATUS`` 0x2F, ``IRQ_STATUS``
@@ -121,6 +127,6 @@ needed, adds about a minute.
 
 In every run the seven control outputs were known from the first reset edge
 on and never unknown in a cycle out of reset (114,364 cycles for
-``small_reset``, across both of its resets, and 157,005 for
-``small_faults``). The ``ID`` read in the first cycle after the mid-run reset
+``small_reset`` across both of its resets, 114,384 in the run on 183,413
+cells, and 157,005 for ``small_faults``). The ``ID`` read in the first cycle after the mid-run reset
 of ``small_reset`` returned the ID value on the netlist.

@@ -27,11 +27,6 @@ other kind is not excused.
        ideal clocks showed about -42 ps at the fast corner on direct
        register-to-register shifts and on macro pins, which layout repairs
        with delay cells. No routed figure exists yet.
-   * - Large-build setup slack
-     - Thin margin
-     - ``make synth-large`` meets 1,666 ps by 2 ps on the unbuffered net from
-       the column engine's sample counter to the eight ring macros' read
-       addresses. The layout estimate gives the build a period of 1,063 ps.
    * - Detection figures on the scenario set (falls alarmed, false alarms per
        50 non-fall activities)
      - Not measured

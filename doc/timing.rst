@@ -40,34 +40,156 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 196,751
-     - 242,615
+     - 183,413
+     - 239,636
    * - Registers
-     - 51,095
-     - 60,718
+     - 47,427
+     - 57,055
    * - Area in um^2, macros included
-     - 38,701
-     - 62,188
+     - 36,912
+     - 61,394
    * - Macros
-     - 28 (2 x 256x64 RAM, 26 x 128x64 register files)
-     - 86 (4 x 256x64 RAM, 82 x 128x64 register files)
+     - 29 (2 x 256x64 RAM, 26 x 128x64 and 1 x 64x64 register files)
+     - 87 (4 x 256x64 RAM, 82 x 128x64 and 1 x 64x64 register files)
    * - Shortest period by the layout estimate
      - 1,043 ps
-     - 1,063 ps
+     - 912 ps
    * - Worst setup slack at 1,666 ps
-     - +325 ps
-     - +2 ps
+     - +333 ps
+     - +387 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
 
-The large build's worst path runs from the column engine's sample counter to
-the read address of the eight ring macros, a net that the plain report leaves
-unbuffered. It meets the clock by 2 ps there.
-
 The chirp latency is 1,062 cycles in the small build and 2,093 in the large
 one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
 ``make test-top-large-eight-slots``.
+
+Worst paths
+-----------
+
+In the small build the worst paths start at the port budgets: the APB select
+and address into the error counters and shadow registers (+333 ps and
++350 ps), and ``adc_tx_index`` through the hop-end capture into the per-hop
+settings of ``brk_stft``, ``brk_track`` and ``brk_feat`` (+344 ps and more).
+
+In the large build the ten worst endpoints are the address pins of the 32
+background macros of ``brk_clutter`` (+387 ps). Each address bit leaves a
+register of its own and drives all 32 macros on one net, which the plain
+report leaves unbuffered and layout buffers.
+
+The ring read port of ``brk_stft`` is loaded from the next state of its read
+sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
+from a register, and that path is no longer among the worst. The background
+addresses of ``brk_clutter`` are kept in registers apart from the pipeline
+tags that hold the same values, because synthesis would otherwise join them
+and load the tag registers with the macro pins. Neither change moves a cycle
+at the ports.
+
+Registers by unit
+-----------------
+
+Each unit was synthesized apart with ``make synth-units BUILD=small`` and
+``make synth-units BUILD=large``, which run ``make synth-unit`` for every unit
+and print the table below (``build/synth/units-<build>.txt``). A unit built
+apart is not optimized across its ports, so the sums are a little above the
+figures of the whole build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers, small
+     - Cells, small
+     - Registers, large
+     - Cells, large
+   * - ``brk_regs``
+     - 785
+     - 3,945
+     - 981
+     - 4,962
+   * - ``brk_ingest``
+     - 1,764
+     - 9,712
+     - 1,991
+     - 10,762
+   * - ``brk_rfft``
+     - 8,513
+     - 46,061
+     - 9,974
+     - 54,590
+   * - ``brk_clutter``
+     - 2,637
+     - 12,623
+     - 2,672
+     - 13,803
+   * - ``brk_track``
+     - 16,265
+     - 64,058
+     - 18,409
+     - 72,557
+   * - ``brk_bf``
+     - 2,909
+     - 17,940
+     - 5,316
+     - 29,237
+   * - ``brk_stft``
+     - 9,660
+     - 46,454
+     - 10,024
+     - 47,770
+   * - ``brk_feat``
+     - 3,181
+     - 14,470
+     - 3,920
+     - 17,914
+   * - ``brk_event``
+     - 1,951
+     - 5,968
+     - 4,057
+     - 14,436
+   * - Sum
+     - 47,665
+     - 221,231
+     - 57,344
+     - 266,031
+
+Every array of 4,096 bits or more that works as a buffer sits in the macros:
+the chirp, separation, background, channel-vector, hop-power, ring, column and
+spectrogram buffers, the FFT delay lines of 128 words and more, and the record
+FIFO of ``brk_event``. The FFT delay lines of fewer than 128 words hold 9,370
+registers in the small build and 9,624 in the large one. Many of the other
+registers are pipeline stages, above all the split adders and products of the
+tracker's CFAR and angle units and the twiddle multipliers of both FFT cores.
+The largest arrays that stay in flops are listed below, with the bits of the
+small build and, in parentheses, of the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Reason it stays in flops
+   * - FFT delay line of 64 words in ``brk_rfft`` and in ``brk_stft``
+       (``brk_fft_bf``), one per core
+     - 2,304 and 2,176 (2,432 and 2,176)
+     - Under 4,096 bits. The lines of 32 words and less hold 2,508 bits in
+       ``brk_rfft`` and 2,382 in ``brk_stft`` (2,634 and 2,382).
+   * - CFAR window of ``brk_track_cfar``
+     - 2,520 (2,520)
+     - Under 4,096 bits. It also shifts every step while six taps at offsets
+       set by the guard and training lengths are read in the same cycle,
+       which a macro cannot serve.
+   * - Channel vectors of the detections in ``brk_track_angle``
+     - 1,536 (3,072)
+     - Under 4,096 bits
+   * - Staged records of ``brk_event``
+     - 652 (2,608)
+     - Under 4,096 bits
+   * - Hop maxima of ``brk_bf_state``
+     - 384 (1,536)
+     - Under 4,096 bits. The eight maxima of a slot are read in one cycle
+       by the largest-of-eight tree and cleared together.
 
 Pipelined paths
 ---------------
