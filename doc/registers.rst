@@ -88,4 +88,7 @@ one read a cycle is sustained. The record FIFO of ``brk_event`` (64 x 64
 bits) is mapped to one ``fakeregfile_64x64`` in this way.
 
 ``make test-mem`` and ``make test-mem_macros`` check both wrappers and the
-FIFO at the array sizes of both builds, behavioural and macro-mapped.
+FIFO at the array sizes of both builds, behavioural and macro-mapped, and a
+FIFO of 16 words in its flop form. The FIFOs go through fill and drain phases,
+in which every FIFO but the one of 2,048 words runs full, and ``count``,
+``empty`` and ``full`` are compared with a queue model in every cycle.

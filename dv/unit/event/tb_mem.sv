@@ -149,6 +149,10 @@ module tb_mem_fifo #(
         errors++;
         $error("FIFO %0d x %0d empty flag wrong", DEPTH, WIDTH);
       end
+      if (full !== (model.size() == DEPTH)) begin
+        errors++;
+        $error("FIFO %0d x %0d full flag wrong", DEPTH, WIDTH);
+      end
       if (rd_en) begin
         reads++;
         if (model.size() == 0 || rd_data !== model[0]) begin
@@ -159,18 +163,12 @@ module tb_mem_fifo #(
       end
       if (clear) model.delete();
       else if (wr_en) model.push_back(wr_data);
-      if (full !== (model.size() == DEPTH)) begin
-        errors++;
-        $error("FIFO %0d x %0d full flag wrong", DEPTH, WIDTH);
-      end
     end
     if ($urandom_range(0, 999) == 0) fill_bias = fill_bias == 50 ? 95 : fill_bias == 95 ? 5 : 50;
     clear <= run && $urandom_range(0, 4999) == 0;
     rd_go <= $urandom_range(0, 99) >= fill_bias;
     wr_en <= 1'b0;
-    if (run && !full && !(wr_en && count == DEPTH - 1) && $urandom_range(
-            0, 99
-        ) < 100 - fill_bias) begin
+    if (run && !full && !(wr_en && count == DEPTH - 1) && $urandom_range(0, 99) < fill_bias) begin
       wr_en   <= 1'b1;
       wr_data <= {(WIDTH + 31) / 32{$urandom}};
     end
@@ -181,7 +179,7 @@ endmodule
 module tb_mem;
 
   localparam int CYCLES = 40_000;
-  localparam int NUM_UNITS = 19;
+  localparam int NUM_UNITS = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -309,6 +307,13 @@ module tb_mem;
       .run(run),
       .errors(errors[18]),
       .reads(reads[18])
+  );
+  tb_mem_fifo #(16, 32) u_flops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .errors(errors[19]),
+      .reads(reads[19])
   );
 
   initial begin
