@@ -157,6 +157,95 @@ named here runs in ``make test`` and passes.
        uses the held flags after them.
      - ``test-top-r2-held-miss``, ``test-track_large``
 
+Review of the tracker, column scaling and release changes
+---------------------------------------------------------
+
+Three later changes to the architecture were reviewed in the same way, from
+their specification text alone: the smallest-of CFAR with the minimum range,
+peak width, second angle, shadowed slots and gated births of the tracker,
+the column exponent taken from the windowed samples, and the channel-vector
+groups released only by their own sample. No RTL or model code was read and
+no test was run for these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Small build, gates at reset. Occupant Q, tracked in slot 1, walks
+       inbound at angle 0 past a stronger occupant P who stands at range
+       bin 40 in slot 0. While Q is within PEAK bins of P, Q's bin is no
+       peak, so slot 1 is shadowed and stays at bin 44. When Q's peak comes
+       back at bin 36, slot 1 still picks P's detection (distance 4 against
+       8), Q's detection lies in both gates and claims nothing, and past bin
+       31 no slot is free. Slot 1 stays live on P while P stays near, and Q
+       is never tracked again.
+     - Serious
+     - Proposed: a shadowed slot picks again among the detections left
+       unassigned in its gate before births, and shadowed runs count against
+       a limit, so that a slot whose occupant has gone dies.
+     - not covered
+   * - R3-2
+     - Small build. P has fallen, and slot 0 is held in ALARM at bin 60.
+       Caregiver Q, in slot 1, kneels at bin 63 within PEAK bins of P's
+       stronger peak. The one detection (60, 0) goes to slot 1 because it is
+       not held, and slot 1 moves onto P. When Q walks away, slot 1 keeps
+       winning (60, 0), Q's detection at bin 64 lies in both gates, and Q is
+       never tracked again.
+     - Serious
+     - Proposed: give a shared detection to the nearest slot as before, and
+       shadow a slot that is not held, instead of moving it, when its pick
+       lies inside a held slot's span. This must still be worked through on
+       the crossing that led to the present rule.
+     - not covered
+   * - R3-3
+     - An occupant walks in with peaks at bins 80 and 85 at one angle. No
+       slot exists before the run, so neither detection lies in a gate and
+       both claim slots. Each slot keeps its own peak, and after BIRTH runs
+       one occupant has two live slots, which the gate rule for births is
+       meant to prevent. In the small build this takes both slots.
+     - Minor
+     - Proposed: a detection in the gate of a slot claimed earlier in the
+       same run, taken at that slot's detection, claims nothing.
+     - not covered
+   * - R3-4
+     - Tracker and release changes merged, small build, TRACK_EN set,
+       GUARD 0, TRAIN 1, MAX_DET 8. The T_CV formula gives 1,259 cycles, but
+       with the tracker's new detector time Q(h) the next TX0 ramp is
+       admitted on time only from 1,262. The formula keeps the old term
+       B + GUARD + TRAIN + 36, and the two texts merge without a conflict.
+     - Minor
+     - Write the term as B + max(GUARD + TRAIN, 7) + 33. The minimum
+       spacings of both builds (2,761 and 1,920) stay, because other terms
+       bind.
+     - not covered
+   * - R3-5
+     - Large build, two occupants of equal power in one range bin on angle
+       bins 0 and 1. The beam powers have one local maximum that passes
+       SECOND, so the tracker gives one detection, although the
+       specification says that two occupants in one range bin at different
+       angles give two.
+     - Minor
+     - State that they can give two detections, when their angle bins are
+       not neighbours and the weaker beam power is at least SECOND / 16 of
+       the stronger.
+     - not covered
+
+Checked and found sound: the column exponent, FFT widths and shift for an
+all-zero column, a single full-scale sample at index 0 (G(0) = 0) or 127
+(e = 25) and the largest exponent (e = 35, x = -2^14), the order of energy
+codes across L = 0, and channel-vector ownership through a gap in a pair, a
+re-anchoring gap and a restart. With the later columns and all slots live,
+F(h) + 6 falls at T_end(h) + 4,189 against an L_DEC of 5,120 in the large
+build and at T_end(h) + 1,894 against 2,432 in the small build, and the
+large build's minimum spacing of 2,761 follows from the release rules with
+eight kept peaks.
+
 Findings of verification
 ------------------------
 
