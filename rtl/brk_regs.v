@@ -221,6 +221,17 @@ module brk_regs #(
   assign slot_index = word[SLOT_W-1:0];
   assign err_index  = word[3:0];
 
+  // Select an error counter by compare, because the index reaches past the last class
+  reg     [COUNT_W-1:0] err_count_read;
+  integer               err_class;
+
+  always @(*) begin
+    err_count_read = {COUNT_W{1'b0}};
+    for (err_class = 0; err_class < NUM_ERR; err_class = err_class + 1) begin
+      if (err_index == err_class[3:0]) err_count_read = err_counts[err_class];
+    end
+  end
+
   genvar s;
   generate
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
@@ -318,7 +329,7 @@ module brk_regs #(
     endcase
     if (word >= W_ERR_COUNT0 && word < W_ERR_COUNT_END) begin
       mapped     = 1'b1;
-      read_value = {16'd0, err_counts[err_index]};
+      read_value = {16'd0, err_count_read};
     end
     if (word >= W_SLOT_CFG0 && word < W_SLOT_CFG_END) begin
       mapped     = 1'b1;
