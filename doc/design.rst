@@ -63,10 +63,12 @@ Hand-offs
      - track, clutter
      - Hop-power reads, data two cycles after the request. ``hp_done`` pulses
        once per hop after the chirp-done of the hop's last slot.
-   * - ``cv_release``
+   * - ``cv_release``, ``cv_release_tag``
      - track, ingest
-     - The channel vectors of one slow-time sample are free. For the last
-       sample of a hop it follows the tracker's channel-vector reads.
+     - The channel vectors of the slow-time sample named by the tag (hop
+       number modulo 8, sample index) are free. Only the groups taken for
+       that sample are freed. For the last sample of a hop the release
+       follows the tracker's channel-vector reads.
    * - ``hp_bank_busy``
      - track, ingest
      - Bank b still holds a hop the tracker has not read. Ingest admits no
@@ -76,9 +78,10 @@ Hand-offs
      - The beamformer holds ``swap_req`` when it is ready to start the first
        slow-time sample of a hop. ``swap_ack`` pulses when the tracker's
        result is ready. The table changes at the end of the ack cycle.
-   * - ``sample_valid``, ``sample_last``, ``sample_gap``
+   * - ``sample_valid``, ``sample_last``, ``sample_gap``, ``sample_tag``
      - bf, track
-     - A slow-time sample has been written to every ring.
+     - A slow-time sample has been written to every ring. The tag names the
+       sample as ``cv_release_tag`` does.
    * - ``ring_rd_*``, ``ring_rd_data``
      - stft, bf
      - Ring reads at slot x 128 + ring index, ``{gap, im, re}``, data two

@@ -71,9 +71,11 @@ is issued only when it is admitted, which needs all of the following in the
 same cycle:
 
 * the read-out engine is idle,
-* the chirp's TX has no channel-vector group in use (the flag is set at
-  admission, and every ``cv_release`` pulse clears the flags of both TX; a
-  release in the admission cycle counts),
+* the chirp's TX has no channel-vector group in use. The flag is set at
+  admission, together with the chirp's sample tag (hop number modulo 8 and
+  sample index), and is cleared only by a ``cv_release`` pulse whose
+  ``cv_release_tag`` equals that tag. A matching release in the admission
+  cycle counts.
 * for the first chirp admitted in a hop, ``hp_bank_busy`` of the hop's parity
   is low.
 
@@ -138,7 +140,8 @@ Verification
 testbench, ``dv/unit/ingest/tb_ingest.sv``, with the bound checker
 ``rtl/brk_ingest_checker.sv``. It drives ramps at a spacing of 2N + 128
 cycles with a tolerance of 16 and one sample set a cycle. A stub pulses
-``cv_release`` 20 cycles after each chirp's last read-out point. The
+``cv_release`` 20 cycles after each chirp's last read-out point, tagged with
+that chirp's sample, one release a cycle. The
 scenarios are:
 
 * nominal hops with strobe jitter, clipped lanes and a held hop-power bank,

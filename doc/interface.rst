@@ -1030,8 +1030,9 @@ any ramp spacing at or above the minimum spacing.
      - 2,432
      - 8,000 and 3,200
    * - Minimum ramp spacing at sample interval Ti cycles
-     - max(N Ti + 2 TOL + 32, 2N + 64, ceil((L_DEC - 4N + 512) / NUM_TX))
-     - 1,792 at Ti = 1
+     - max(N Ti + 2 TOL + 32, 2N + 64, ceil((L_DEC - 4N + 512) / NUM_TX),
+       T_CV)
+     - 2,761 at Ti = 1
      - 1,920 at Ti = 1
      -
 
@@ -1039,6 +1040,15 @@ The chirp latency is measured from the cycle of a complete chirp's N-th
 sample set to the cycle in which the last clutter output of that chirp is
 written. It is the same for every chirp of a run, and K_CLUT is a constant of
 the RTL.
+
+T_CV is the shortest spacing at which a ramp finds the channel-vector group
+of its TX released by the slow-time sample before it, in the cycle in which
+the ramp is due for admission (see Below the minimum spacing). It is
+4N + K_CLUT + S (8C + 8) + 27 for a hop with TRACK_EN clear, and
+4N + K_CLUT + max(S (8C + 8) + 28, B + GUARD + TRAIN + 36) + MAX_DET C for a
+hop with TRACK_EN set. The figures in the table take the largest legal
+settings (TRACK_EN set, MAX_DET 8, GUARD 7, TRAIN 15). With TRACK_EN clear
+the large build needs 2,696 cycles and the small build still 1,920.
 
 The first beat of hop h's first record is presented on ``m_axis_evt`` in
 cycle T_end(h) + L_DEC if the record FIFO is empty then, and the S records
@@ -1066,9 +1076,11 @@ all of the following hold:
 
 * the previous read-out has ended, a >= a' + 2N + 1 for the previous admission
   a',
-* a channel-vector release (below) has pulsed in a cycle after the previous
-  admission of a TX x chirp and no later than a (the first TX x chirp of a run
-  needs none),
+* the channel-vector group of TX x is free in cycle a. The admission of a
+  TX x chirp takes the group for the chirp's slow-time sample, and only the
+  release (below) of that same sample frees it again. A release in cycle a
+  frees the group in time for an admission in cycle a. Both groups are free
+  when the run starts.
 * for the first chirp admitted in hop h, the tracker does not hold the
   hop-power bank of parity h mod 2 in cycle a.
 
@@ -1097,9 +1109,13 @@ in
 where R, F and Y are defined below. V(h) denotes v of the last sample of hop h.
 
 *Channel-vector release.* A release pulses in cycle v(m) + 1 for every sample
-m, live or gap, except for the last sample of a hop for which the tracker runs.
-Note that every release frees the channel-vector groups of both TX, whichever
-sample caused it.
+m, live or gap, except for the last sample of a hop for which the tracker runs
+(see Tracker). Each release belongs to its sample m and frees only a group
+taken for sample m. A release of a gap sample therefore frees the group of a
+chirp of that sample (the live ramp of a pair with one gap), and a release of
+an older sample never frees a group whose chirp the beamformer or the tracker
+has still to read. A group is thus never written between its admission and
+the last read of the sample it held before.
 
 *Columns and features.* The column engine reads the rings of hop h until
 R(h) = V(h) + 4 + 128 S. The feature set of slot s of hop h leaves in cycle
@@ -1134,8 +1150,10 @@ in cycle X(h) + 3 if the record FIFO is empty. The hop is late when
 X(h) > T_end(h) + L_DEC - 3. Its records then carry the late flag and LATE
 is set.
 
-These rules hold while each hop's swap comes before the next hop-end event and
-the beamformer's queue of eight samples does not overflow.
+These rules hold while each hop's swap comes before the next hop-end event,
+the beamformer's queue of eight samples does not overflow and fewer than 128
+slow-time samples have been issued and not yet released, because a release
+names its sample by the hop number modulo 8 and the sample index.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

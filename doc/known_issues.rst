@@ -98,20 +98,6 @@ other kind is not excused.
        specification (Timing, Below the minimum spacing) let any release
        free the channel vectors of both TX. The requirements allow no
        corrupted ring sample after an overrun.
-   * - Channel-vector release below the minimum spacing
-     - Weakness
-     - Every ``cv_release`` frees the channel-vector groups of both TX,
-       including a release that follows a gap sample or an older sample. In
-       a probe of the small build at a spacing of 900 cycles, a gap sample's
-       release let the next chirp in, and its channel-vector writes began in
-       the cycle in which the beamformer began reading the previous chirp's
-       vectors. A live slot at low range bins can then beamform the newer
-       chirp. At or above the minimum spacing the next chirp of a TX writes
-       its vectors only after the beamformer has read the previous ones (by
-       about 160 cycles in the large build, found by working through the
-       timing rules), so this does not occur there.
-       ``test-top-small-overrun`` shows one such ring sample after an
-       overrun.
    * - Mutants M12 and M29
      - Weakness
      - Both are proved equivalent with SymbiYosys under an input rule (lane

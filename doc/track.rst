@@ -40,7 +40,9 @@ sample is not a gap. The work then proceeds as follows.
 
 When the tracker does not run for hop h, the unit goes straight to Ready,
 ``hp_bank_busy`` stays low and ``cv_release`` follows every sample one cycle
-later. The channel vectors are read only after the beamformer's last sample
+later. Each release carries the sample's tag from the beamformer on
+``cv_release_tag``, and the release after the tracker's reads carries the tag
+of the hop's last sample. The channel vectors are read only after the beamformer's last sample
 of the hop, so the two readers of that memory never meet.
 
 ``swap_ack`` is registered. It answers a ``swap_req`` one cycle after the
@@ -120,6 +122,6 @@ targets in the hop power and steered channel vectors, random CFAR, gate,
 birth and death settings and random held flags. The testbench compares the
 table after every swap with a model written from the specification, checks
 that the table changes only at the end of an ack cycle, and counts the
-channel-vector releases against the samples. It fails when the tracker runs
+channel-vector releases and their tags against the samples. It fails when the tracker runs
 see no detection, birth, death, held slot, pair of equal peaks, equal beam
 power or (with more than two slots) shared detection.

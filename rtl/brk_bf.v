@@ -27,6 +27,7 @@ module brk_bf #(
     output wire                                            sample_valid,
     output wire                                            sample_last,
     output wire                                            sample_gap,
+    output wire [                       `BRK_CV_TAG_W-1:0] sample_tag,
     input  wire                                            ring_rd_en,
     input  wire [             `BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
     output wire [                    `BRK_RING_DATA_W-1:0] ring_rd_data,
@@ -158,6 +159,7 @@ module brk_bf #(
   reg                        hop_valid_reg;
   reg  [          HOP_W-1:0] hop_hop_reg;
   reg  [                3:0] hop_clip_reg;
+  reg  [       CV_TAG_W-1:0] sample_tag_reg;
   reg  [SLOT_INFO_BUS_W-1:0] slot_info_reg;
 
   genvar slot;
@@ -497,11 +499,13 @@ module brk_bf #(
     if (!rst_n || run_start) begin
       sample_last_reg <= 1'b0;
       sample_gap_reg  <= 1'b0;
+      sample_tag_reg  <= {CV_TAG_W{1'b0}};
       hop_hop_reg     <= {HOP_W{1'b0}};
       hop_clip_reg    <= 4'd0;
     end else if (sample_end) begin
       sample_last_reg <= cur_sample_reg == LAST_SAMPLE;
       sample_gap_reg  <= cur_gap_reg;
+      sample_tag_reg  <= {cur_hop_reg[CV_TAG_W-5:0], cur_sample_reg};
       if (cur_sample_reg == LAST_SAMPLE) begin
         hop_hop_reg  <= cur_hop_reg;
         hop_clip_reg <= hop_clip_acc_reg;
@@ -527,6 +531,7 @@ module brk_bf #(
   assign sample_valid = sample_valid_reg;
   assign sample_last  = sample_last_reg;
   assign sample_gap   = sample_gap_reg;
+  assign sample_tag   = sample_tag_reg;
   assign hop_valid    = hop_valid_reg;
   assign hop_hop      = hop_hop_reg;
   assign hop_clip     = hop_clip_reg;

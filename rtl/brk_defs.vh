@@ -210,6 +210,7 @@ localparam ENERGY_W         = 16;
 localparam SCALE_W          = 7;
 localparam GEN_W            = 8;
 localparam HOP_W            = `BRK_HOP_W;
+localparam CV_TAG_W         = `BRK_CV_TAG_W;
 localparam STFT_N           = 128;
 localparam STFT_LOG2        = `BRK_STFT_LOG2;
 localparam SAMPLES_PER_HOP  = 16;

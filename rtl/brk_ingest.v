@@ -33,6 +33,7 @@ module brk_ingest #(
     output wire                                 hop_evt_last_gap,
     output wire [`BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
     input  wire                                 cv_release,
+    input  wire [            `BRK_CV_TAG_W-1:0] cv_release_tag,
     input  wire [                          1:0] hp_bank_busy,
     output wire [           `BRK_ING_ERR_W-1:0] ingest_err,
     output wire                                 busy
@@ -166,6 +167,7 @@ module brk_ingest #(
       .rd_bank       (ram_rd_bank),
       .rd_release    (rd_release),
       .cv_release    (cv_release),
+      .cv_release_tag(cv_release_tag),
       .hp_bank_busy  (hp_bank_busy),
       .desc_valid    (desc_valid),
       .desc_data     (desc_data),

@@ -7,33 +7,34 @@ module brk_ingest_desc #(
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   run,
-    input  wire                   run_start,
-    input  wire [            3:0] rec_valid,
-    input  wire                   rec_chirp,
-    input  wire                   rec_bank,
-    input  wire [           11:0] rec_cause,
-    input  wire [            3:0] alpha_now,
-    input  wire [            7:0] bank_alpha,
-    input  wire [            7:0] bank_clip,
-    input  wire                   acq_start,
-    input  wire                   acq_start_bank,
-    input  wire                   acq_abort,
-    input  wire                   acq_abort_bank,
-    input  wire                   rd_active,
-    input  wire                   rd_bank,
-    input  wire                   rd_release,
-    input  wire                   cv_release,
-    input  wire [            1:0] hp_bank_busy,
-    output wire                   desc_valid,
-    output wire [`BRK_DESC_W-1:0] desc_data,
-    output wire                   rd_start,
-    output wire                   rd_start_bank,
-    output wire [            1:0] bank_busy,
-    output wire                   congested,
-    output wire                   pending
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     run,
+    input  wire                     run_start,
+    input  wire [              3:0] rec_valid,
+    input  wire                     rec_chirp,
+    input  wire                     rec_bank,
+    input  wire [             11:0] rec_cause,
+    input  wire [              3:0] alpha_now,
+    input  wire [              7:0] bank_alpha,
+    input  wire [              7:0] bank_clip,
+    input  wire                     acq_start,
+    input  wire                     acq_start_bank,
+    input  wire                     acq_abort,
+    input  wire                     acq_abort_bank,
+    input  wire                     rd_active,
+    input  wire                     rd_bank,
+    input  wire                     rd_release,
+    input  wire                     cv_release,
+    input  wire [`BRK_CV_TAG_W-1:0] cv_release_tag,
+    input  wire [              1:0] hp_bank_busy,
+    output wire                     desc_valid,
+    output wire [  `BRK_DESC_W-1:0] desc_data,
+    output wire                     rd_start,
+    output wire                     rd_start_bank,
+    output wire [              1:0] bank_busy,
+    output wire                     congested,
+    output wire                     pending
 );
 
   `include "brk_defs.vh"
@@ -52,20 +53,22 @@ module brk_ingest_desc #(
   localparam RAMP_W = 5;
   localparam [RAMP_W-1:0] LAST_RAMP = RAMPS_PER_HOP - 1;
 
-  reg  [ENTRY_W-1:0] queue_reg         [0:DEPTH-1];
-  reg  [  PTR_W-1:0] write_ptr_reg;
-  reg  [  PTR_W-1:0] read_ptr_reg;
-  reg  [COUNT_W-1:0] count_reg;
+  reg  [ ENTRY_W-1:0] queue_reg         [ 0:DEPTH-1];
+  reg  [   PTR_W-1:0] write_ptr_reg;
+  reg  [   PTR_W-1:0] read_ptr_reg;
+  reg  [ COUNT_W-1:0] count_reg;
 
-  reg  [ RAMP_W-1:0] desc_ramp_reg;
-  reg  [       31:0] desc_hop_reg;
-  wire [       31:0] desc_hop_plus_one;
-  reg                tx0_gap_reg;
-  reg                hop_has_chirp_reg;
-  reg  [ NUM_TX-1:0] tx_busy_reg;
-  reg  [        1:0] bank_busy_reg;
-  reg                desc_valid_reg;
-  reg  [ DESC_W-1:0] desc_data_reg;
+  reg  [  RAMP_W-1:0] desc_ramp_reg;
+  reg  [        31:0] desc_hop_reg;
+  wire [        31:0] desc_hop_plus_one;
+  reg                 tx0_gap_reg;
+  reg                 hop_has_chirp_reg;
+  reg  [  NUM_TX-1:0] tx_busy_reg;
+  reg  [CV_TAG_W-1:0] owner_tag_reg     [0:NUM_TX-1];
+  wire [  NUM_TX-1:0] group_free;
+  reg  [         1:0] bank_busy_reg;
+  reg                 desc_valid_reg;
+  reg  [  DESC_W-1:0] desc_data_reg;
 
   brk_ingest_hop_incr u_desc_hop_incr (
       .clk           (clk),
@@ -99,7 +102,7 @@ module brk_ingest_desc #(
   wire head_bank = head[E_BANK];
   wire head_tx = (NUM_TX == 2) ? desc_ramp_reg[0] : 1'b0;
   wire first_chirp = ~hop_has_chirp_reg;
-  wire tx_free = ~tx_busy_reg[head_tx] | cv_release;
+  wire tx_free = head_tx ? group_free[NUM_TX-1] : group_free[0];
   wire hop_power_free = ~hp_bank_busy[desc_hop_reg[0]];
 
   // Admit a chirp only when everything its read-out writes has been released
@@ -118,15 +121,15 @@ module brk_ingest_desc #(
   wire [DESC_W-1:0] desc_next;
 
   assign desc_next[DESC_HOP_LSB+:HOP_W] = desc_hop_reg;
-  assign desc_next[DESC_SAMPLE_LSB+:4] = sample;
-  assign desc_next[DESC_TX]            = head_tx;
-  assign desc_next[DESC_GAP]           = head_gap;
-  assign desc_next[DESC_CAUSE_LSB+:3]  = head[E_CAUSE_LSB+:3];
-  assign desc_next[DESC_CLIP_LSB+:4]   = clip_flags;
-  assign desc_next[DESC_ALPHA_LSB+:4]  = alpha_value;
-  assign desc_next[DESC_FIRST]         = (desc_ramp_reg == {RAMP_W{1'b0}});
-  assign desc_next[DESC_LAST]          = (desc_ramp_reg == LAST_RAMP);
-  assign desc_next[DESC_SAMPLE_GAP]    = last_tx & pair_gap;
+  assign desc_next[DESC_SAMPLE_LSB+:4]  = sample;
+  assign desc_next[DESC_TX]             = head_tx;
+  assign desc_next[DESC_GAP]            = head_gap;
+  assign desc_next[DESC_CAUSE_LSB+:3]   = head[E_CAUSE_LSB+:3];
+  assign desc_next[DESC_CLIP_LSB+:4]    = clip_flags;
+  assign desc_next[DESC_ALPHA_LSB+:4]   = alpha_value;
+  assign desc_next[DESC_FIRST]          = (desc_ramp_reg == {RAMP_W{1'b0}});
+  assign desc_next[DESC_LAST]           = (desc_ramp_reg == LAST_RAMP);
+  assign desc_next[DESC_SAMPLE_GAP]     = last_tx & pair_gap;
 
   // Queue pointers and records
   integer slot;
@@ -169,15 +172,32 @@ module brk_ingest_desc #(
     end
   end
 
-  // Channel-vector groups, claimed at admission and freed by every release
-  always @(posedge clk) begin
-    if (!rst_n || run_start) begin
-      tx_busy_reg <= {NUM_TX{1'b0}};
-    end else begin
-      if (cv_release) tx_busy_reg <= {NUM_TX{1'b0}};
-      if (admit) tx_busy_reg[head_tx] <= 1'b1;
+  // Channel-vector groups, each claimed at admission by its chirp's sample and
+  // freed only by the release of that sample
+  wire [CV_TAG_W-1:0] head_tag = {desc_hop_reg[CV_TAG_W-5:0], sample};
+
+  genvar group;
+  generate
+    for (group = 0; group < NUM_TX; group = group + 1) begin : g_group
+      localparam [0:0] GROUP_TX = group;
+      wire claim = admit & (head_tx == GROUP_TX);
+      wire released = cv_release & (cv_release_tag == owner_tag_reg[group]);
+
+      assign group_free[group] = ~tx_busy_reg[group] | released;
+
+      always @(posedge clk) begin
+        if (!rst_n || run_start) begin
+          tx_busy_reg[group]   <= 1'b0;
+          owner_tag_reg[group] <= {CV_TAG_W{1'b0}};
+        end else if (claim) begin
+          tx_busy_reg[group]   <= 1'b1;
+          owner_tag_reg[group] <= head_tag;
+        end else if (released) begin
+          tx_busy_reg[group] <= 1'b0;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Chirp banks, busy from acquisition start to read-out end
   reg [1:0] bank_busy_next;

@@ -143,6 +143,7 @@ module brk_rsp #(
   wire [HOP_W-1:0]          hp_done_hop;
   wire                      hp_done_last_gap;
   wire                      cv_release;
+  wire [CV_TAG_W-1:0]       cv_release_tag;
   wire [1:0]                hp_bank_busy;
 
   // Track table swap and beamformer results
@@ -151,6 +152,7 @@ module brk_rsp #(
   wire                      bf_sample_valid;
   wire                      bf_sample_last;
   wire                      bf_sample_gap;
+  wire [CV_TAG_W-1:0]       bf_sample_tag;
   wire                      bf_hop_valid;
   wire [HOP_W-1:0]          bf_hop_hop;
   wire [3:0]                bf_hop_clip;
@@ -248,6 +250,7 @@ module brk_rsp #(
       .hop_evt_last_gap(hop_evt_last_gap),
       .hop_evt_cfg     (hop_evt_cfg),
       .cv_release      (cv_release),
+      .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
       .ingest_err      (ingest_err),
       .busy            (busy_ingest)
@@ -327,7 +330,9 @@ module brk_rsp #(
       .bf_sample_valid (bf_sample_valid),
       .bf_sample_last  (bf_sample_last),
       .bf_sample_gap   (bf_sample_gap),
+      .bf_sample_tag   (bf_sample_tag),
       .cv_release      (cv_release),
+      .cv_release_tag  (cv_release_tag),
       .trk_cv_rd_en    (trk_cv_rd_en),
       .trk_cv_rd_addr  (trk_cv_rd_addr),
       .cv_rd_data      (cv_rd_data),
@@ -369,6 +374,7 @@ module brk_rsp #(
       .sample_valid    (bf_sample_valid),
       .sample_last     (bf_sample_last),
       .sample_gap      (bf_sample_gap),
+      .sample_tag      (bf_sample_tag),
       .ring_rd_en      (ring_rd_en),
       .ring_rd_addr    (ring_rd_addr),
       .ring_rd_data    (ring_rd_data),

@@ -20,7 +20,9 @@ module brk_track #(
     input  wire                                            bf_sample_valid,
     input  wire                                            bf_sample_last,
     input  wire                                            bf_sample_gap,
+    input  wire [                       `BRK_CV_TAG_W-1:0] bf_sample_tag,
     output wire                                            cv_release,
+    output wire [                       `BRK_CV_TAG_W-1:0] cv_release_tag,
     output wire                                            trk_cv_rd_en,
     output wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
     input  wire [                    `BRK_PROF_DATA_W-1:0] cv_rd_data,
@@ -70,6 +72,8 @@ module brk_track #(
   reg                                last_sample_reg;
   reg  [                        1:0] bank_busy_reg;
   reg                                release_reg;
+  reg  [               CV_TAG_W-1:0] release_tag_reg;
+  reg  [               CV_TAG_W-1:0] last_tag_reg;
   reg                                ack_reg;
 
   wire                               run_start = hop_evt_valid & hop_evt_start;
@@ -161,16 +165,30 @@ module brk_track #(
 
   assign hp_bank_busy = bank_busy_reg;
 
-  // Channel vectors released per sample, after the tracker's reads at a hop's end
+  // Release each sample's channel vectors, the hop's last after the tracker's reads
+  wire bf_release = bf_sample_valid & ~(bf_sample_last & run_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_reg <= 1'b0;
-    end else begin
-      release_reg <= (bf_sample_valid & ~(bf_sample_last & run_reg)) | core_vectors_read;
+      last_tag_reg <= {CV_TAG_W{1'b0}};
+    end else if (bf_sample_valid & bf_sample_last) begin
+      last_tag_reg <= bf_sample_tag;
     end
   end
 
-  assign cv_release = release_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_reg     <= 1'b0;
+      release_tag_reg <= {CV_TAG_W{1'b0}};
+    end else begin
+      release_reg <= bf_release | core_vectors_read;
+      if (bf_release) release_tag_reg <= bf_sample_tag;
+      else if (core_vectors_read) release_tag_reg <= last_tag_reg;
+    end
+  end
+
+  assign cv_release     = release_reg;
+  assign cv_release_tag = release_tag_reg;
 
   // Detector: CA-CFAR and peak list, then the angle of each peak
   wire [    3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];

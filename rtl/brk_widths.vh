@@ -12,6 +12,7 @@
 `define BRK_BIN_POWER_W 32
 `define BRK_HOP_W 32
 `define BRK_STFT_LOG2 7
+`define BRK_CV_TAG_W 7
 
 // Record widths, checked against their last field in brk_rsp
 `define BRK_DESC_W 52

@@ -1,5 +1,7 @@
 // Ingest descriptor and read-out formal harness
 
+`include "brk_widths.vh"
+
 module ingest_formal #(
     parameter NUM_TX           = 1,
     parameter SAMPLES_PER_RAMP = 256,
@@ -21,6 +23,7 @@ module ingest_formal #(
     input wire                                       acq_abort,
     input wire                                       acq_abort_bank,
     input wire                                       cv_release,
+    input wire [                  `BRK_CV_TAG_W-1:0] cv_release_tag,
     input wire [                                1:0] hp_bank_busy,
     input wire [8*(12+$clog2(SAMPLES_PER_RAMP))-1:0] bank_sum,
     input wire [                               47:0] ram_rd_data,
@@ -68,6 +71,7 @@ module ingest_formal #(
       .rd_bank       (rd_bank),
       .rd_release    (rd_release),
       .cv_release    (cv_release),
+      .cv_release_tag(cv_release_tag),
       .hp_bank_busy  (hp_bank_busy),
       .desc_valid    (desc_valid),
       .desc_data     (desc_data),

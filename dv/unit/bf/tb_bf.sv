@@ -37,6 +37,7 @@ module tb_bf #(
   logic                       sample_valid;
   logic                       sample_last;
   logic                       sample_gap;
+  logic [                6:0] sample_tag;
   logic                       ring_rd_en = 1'b0;
   logic [        RING_AW-1:0] ring_rd_addr = '0;
   logic [               48:0] ring_rd_data;
@@ -74,6 +75,7 @@ module tb_bf #(
       .sample_valid    (sample_valid),
       .sample_last     (sample_last),
       .sample_gap      (sample_gap),
+      .sample_tag      (sample_tag),
       .ring_rd_en      (ring_rd_en),
       .ring_rd_addr    (ring_rd_addr),
       .ring_rd_data    (ring_rd_data),
@@ -236,12 +238,14 @@ module tb_bf #(
     if (sample_valid && rst_n) begin
       if ($fscanf(sample_fd, "%h %h %d", hop, index, gap) != 3) begin
         fail("more samples than expected");
-      end else if (sample_last !== (index == 15) || sample_gap !== gap[0]) begin
+      end else if (sample_last !== (index == 15) || sample_gap !== gap[0] ||
+                   sample_tag !== {hop[2:0], index[3:0]}) begin
         fail($sformatf(
-             "sample %0d: last %0b gap %0b, expected hop %0d sample %0d gap %0d",
+             "sample %0d: last %0b gap %0b tag %h, expected hop %0d sample %0d gap %0d",
              samples_seen,
              sample_last,
              sample_gap,
+             sample_tag,
              hop,
              index,
              gap

@@ -53,6 +53,7 @@ module tb_ingest #(
   wire                  hop_evt_last_gap;
   wire  [HOP_CFG_W-1:0] hop_evt_cfg;
   logic                 cv_release = 1'b0;
+  logic [ CV_TAG_W-1:0] cv_release_tag = '0;
   logic [          1:0] hp_bank_busy = 2'b00;
   wire  [          8:0] ingest_err;
   wire                  busy;
@@ -88,6 +89,7 @@ module tb_ingest #(
       .hop_evt_last_gap(hop_evt_last_gap),
       .hop_evt_cfg     (hop_evt_cfg),
       .cv_release      (cv_release),
+      .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
       .ingest_err      (ingest_err),
       .busy            (busy)
@@ -242,23 +244,38 @@ module tb_ingest #(
     end
   end
 
-  // Channel-vector release after each chirp's last read-out point
-  bit     release_hold = 0;
-  bit     release_pending = 0;
-  longint release_due = 0;
+  // Release each chirp's channel-vector group after its last read-out point,
+  // tagged with the chirp's sample, one release a cycle
+  typedef struct {
+    logic [CV_TAG_W-1:0] tag;
+    longint              due;
+  } release_t;
+
+  bit                  release_hold = 0;
+  logic [CV_TAG_W-1:0] admitted_tags[$];
+  release_t            releases     [$];
 
   always @(negedge clk) begin
     cv_release <= 1'b0;
-    if (release_pending && cyc >= release_due && !release_hold) begin
-      cv_release <= 1'b1;
-      release_pending = 0;
+    if (releases.size() > 0 && cyc >= releases[0].due && !release_hold) begin
+      cv_release     <= 1'b1;
+      cv_release_tag <= releases[0].tag;
+      void'(releases.pop_front());
     end
   end
 
   always @(posedge clk) begin
+    release_t item;
+    if (desc_valid && !desc_data[DESC_GAP])
+      admitted_tags.push_back({desc_data[DESC_HOP_LSB+:3], desc_data[DESC_SAMPLE_LSB+:4]});
     if (rd_valid && rd_last) begin
-      release_pending = 1;
-      release_due = cyc + RELEASE_DELAY;
+      if (admitted_tags.size() == 0) begin
+        fail("read-out ended with no admitted chirp");
+      end else begin
+        item.tag = admitted_tags.pop_front();
+        item.due = cyc + RELEASE_DELAY;
+        releases.push_back(item);
+      end
     end
   end
 
@@ -487,6 +504,8 @@ module tb_ingest #(
     readout_count = 0;
     @(negedge clk);
     while (busy) @(negedge clk);
+    admitted_tags.delete();
+    releases.delete();
     run_start <= 1'b1;
     run       <= 1'b1;
     run_start_cycle = cyc;

@@ -2,6 +2,8 @@
 
 `timescale 1ns / 1ps
 
+`include "brk_widths.vh"
+
 module tb_track #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
@@ -15,6 +17,7 @@ module tb_track #(
   localparam BIN_W = $clog2(N) - 1;
   localparam CV_AW = $clog2(2 * NUM_TX * N);
   localparam CFG_W = 196 + 17 * S;
+  localparam CV_TAG_W = `BRK_CV_TAG_W;
   localparam int CYCLE_BUDGET = 300000;
 
   // Per-hop set fields
@@ -57,7 +60,9 @@ module tb_track #(
   logic bf_sample_valid = 1'b0;
   logic bf_sample_last = 1'b0;
   logic bf_sample_gap = 1'b0;
+  logic [CV_TAG_W-1:0] bf_sample_tag = '0;
   logic cv_release;
+  logic [CV_TAG_W-1:0] cv_release_tag;
   logic trk_cv_rd_en;
   logic [CV_AW-1:0] trk_cv_rd_addr;
   logic [47:0] cv_rd_data;
@@ -91,7 +96,9 @@ module tb_track #(
       .bf_sample_valid (bf_sample_valid),
       .bf_sample_last  (bf_sample_last),
       .bf_sample_gap   (bf_sample_gap),
+      .bf_sample_tag   (bf_sample_tag),
       .cv_release      (cv_release),
+      .cv_release_tag  (cv_release_tag),
       .trk_cv_rd_en    (trk_cv_rd_en),
       .trk_cv_rd_addr  (trk_cv_rd_addr),
       .cv_rd_data      (cv_rd_data),
@@ -561,14 +568,22 @@ module tb_track #(
     else if (hp_done_valid) banks_free <= 1'b0;
   end
 
-  // Channel-vector releases: one for each sample
+  // Channel-vector releases: one for each sample, in order, with its tag
   int samples_sent = 0;
   int releases = 0;
+  logic [CV_TAG_W-1:0] sent_tags[$];
 
   always @(negedge clk) begin
     if (rst_n && cv_release) begin
       releases++;
-      if (releases > samples_sent) fail("channel vectors released ahead of their sample");
+      if (sent_tags.size() == 0) begin
+        fail("channel vectors released ahead of their sample");
+      end else if (cv_release_tag !== sent_tags[0]) begin
+        fail($sformatf("release tag %h, expected %h", cv_release_tag, sent_tags[0]));
+        void'(sent_tags.pop_front());
+      end else begin
+        void'(sent_tags.pop_front());
+      end
     end
   end
 
@@ -626,6 +641,8 @@ module tb_track #(
       bf_sample_valid = 1'b1;
       bf_sample_last  = m == 15;
       bf_sample_gap   = (m == 15) && last_gap;
+      bf_sample_tag   = {hop[2:0], m[3:0]};
+      sent_tags.push_back(bf_sample_tag);
       samples_sent++;
       @(negedge clk);
       bf_sample_valid = 1'b0;
