@@ -191,6 +191,13 @@ column. The ring checker requires every slot to be written once per
 slow-time sample and each sample's ring index to follow the last one. A ring
 index of 0 is also accepted, because a new run starts its rings again.
 
+``rtl/brk_rsp_checker.sv`` is bound into ``brk_rsp`` with the other checkers
+of ``rtl/brk_checkers.f``. It follows each channel-vector group from the
+admission of a chirp through its writes to the beamformer's sample and, at a
+hop end with a tracker run, to the tracker's reads. It asserts that a group
+is never written before the last read of the sample it held, and that every
+beamformer and tracker read finds the sample its reader works on.
+
 The cycle watchdog stops a test that runs past ``budget`` in ``case.txt``
 (the end of the stimulus plus twice L_DEC, the stream drain and 20,000
 cycles). Missing expected items at the end are errors.

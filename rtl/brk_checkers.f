@@ -9,3 +9,4 @@ rtl/brk_regs_checker.sv
 rtl/brk_rfft_checker.sv
 rtl/brk_stft_checker.sv
 rtl/brk_track_checker.sv
+rtl/brk_rsp_checker.sv

@@ -1,0 +1,180 @@
+// Bracken-RSP channel-vector ownership checker
+
+`include "brk_widths.vh"
+
+module brk_rsp_checker #(
+    parameter NUM_TX           = 2,
+    parameter SAMPLES_PER_RAMP = 512,
+    parameter NUM_SLOTS        = 8
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            run_start,
+    input logic                                            admit,
+    input logic                                            admit_tx,
+    input logic [                          `BRK_HOP_W-1:0] admit_hop,
+    input logic [                                     3:0] admit_sample,
+    input logic                                            cv_wr_en,
+    input logic [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] cv_wr_addr,
+    input logic                                            bf_cv_rd_en,
+    input logic [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] bf_cv_rd_addr,
+    input logic                                            bf_sample_end,
+    input logic [                          `BRK_HOP_W-1:0] bf_hop,
+    input logic [                                     3:0] bf_sample,
+    input logic                                            trk_cv_rd_en,
+    input logic [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
+    input logic                                            trk_run,
+    input logic                                            trk_vectors_read
+);
+
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam CHIRP_WRITES = 4 * NUM_BINS;
+  localparam WRITE_W = $clog2(CHIRP_WRITES);
+  localparam ADMIT_DEPTH = 4;
+
+  // Follow each group from admission through its writes to its readers
+  logic [  HOP_W-1:0] admit_hops   [NUM_TX] [ADMIT_DEPTH];
+  logic [        3:0] admit_samples[NUM_TX] [ADMIT_DEPTH];
+  logic [        2:0] admit_count  [NUM_TX];
+  logic [        1:0] admit_head   [NUM_TX];
+  logic [WRITE_W-1:0] write_count  [NUM_TX];
+  logic [ NUM_TX-1:0] held;
+  logic [  HOP_W-1:0] held_hop     [NUM_TX];
+  logic [        3:0] held_sample  [NUM_TX];
+  logic [ NUM_TX-1:0] bf_owed;
+  logic [ NUM_TX-1:0] trk_owed;
+
+  function automatic int group_of(input logic [CV_AW-1:0] addr);
+    return (NUM_TX == 2) ? int'(addr[CV_AW-1]) : 0;
+  endfunction
+
+  wire [NUM_TX-1:0] bf_done;
+  wire [NUM_TX-1:0] write_new;
+  wire [NUM_TX-1:0] admit_here;
+
+  genvar group;
+  generate
+    for (group = 0; group < NUM_TX; group = group + 1) begin : g_group
+      wire group_write = cv_wr_en && group_of(cv_wr_addr) == group;
+
+      assign admit_here[group] = admit && int'(admit_tx) == group;
+      assign write_new[group] = group_write && write_count[group] == '0;
+      assign bf_done[group] = bf_sample_end && held[group] && held_hop[group] == bf_hop &&
+          held_sample[group] == bf_sample;
+
+      // Pair each chirp's first write with the oldest admission still unwritten
+      always_ff @(posedge clk) begin
+        if (!rst_n || run_start) begin
+          admit_count[group] <= '0;
+          admit_head[group]  <= '0;
+          write_count[group] <= '0;
+          held[group]        <= 1'b0;
+          bf_owed[group]     <= 1'b0;
+          trk_owed[group]    <= 1'b0;
+        end else begin
+          if (admit_here[group]) begin
+            admit_hops[group][admit_head[group]+admit_count[group][1:0]]    <= admit_hop;
+            admit_samples[group][admit_head[group]+admit_count[group][1:0]] <= admit_sample;
+          end
+          admit_count[group] <= admit_count[group] + 3'(admit_here[group]) -
+              3'(write_new[group] && admit_count[group] != '0);
+          if (write_new[group] && admit_count[group] != '0)
+            admit_head[group] <= admit_head[group] + 1'b1;
+
+          if (group_write) begin
+            write_count[group] <= (write_count[group] == WRITE_W'(CHIRP_WRITES - 1)) ? '0 :
+                write_count[group] + 1'b1;
+          end
+
+          if (write_new[group]) begin
+            held[group]        <= 1'b1;
+            held_hop[group]    <= admit_hops[group][admit_head[group]];
+            held_sample[group] <= admit_samples[group][admit_head[group]];
+            bf_owed[group]     <= 1'b1;
+          end else if (bf_done[group]) begin
+            bf_owed[group] <= 1'b0;
+          end
+
+          if (bf_done[group] && bf_sample == 4'hF && trk_run) trk_owed[group] <= 1'b1;
+          else if (trk_vectors_read) trk_owed[group] <= 1'b0;
+        end
+      end
+
+      a_cv_admitted_write :
+      assert property (@(posedge clk) disable iff (!rst_n || run_start)
+          write_new[group] |-> admit_count[group] != '0)
+      else $error("channel-vector group %0d written with no chirp admitted", group);
+
+      // A group is never written before the last read of its previous contents
+      a_cv_write_after_reads :
+      assert property (@(posedge clk) disable iff (!rst_n || run_start)
+          write_new[group] |-> !bf_owed[group] && !trk_owed[group])
+      else
+        $error(
+            "channel-vector group %0d written before %s read hop %0d sample %0d",
+            group,
+            $sampled(
+                bf_owed[group]
+            ) ? "the beamformer" : "the tracker",
+            $sampled(
+                held_hop[group]
+            ),
+            $sampled(
+                held_sample[group]
+            )
+        );
+
+      // Every read sees the sample its reader works on
+      a_cv_bf_read_own :
+      assert property (@(posedge clk) disable iff (!rst_n || run_start) bf_cv_rd_en && group_of(
+          bf_cv_rd_addr
+      ) == group |-> held[group] && bf_owed[group] && held_hop[group] == bf_hop &&
+          held_sample[group] == bf_sample)
+      else
+        $error(
+            "beamformer read of group %0d for hop %0d sample %0d holds another sample",
+            group,
+            $sampled(
+                bf_hop
+            ),
+            $sampled(
+                bf_sample
+            )
+        );
+
+      a_cv_trk_read_own :
+      assert property (@(posedge clk) disable iff (!rst_n || run_start) trk_cv_rd_en && group_of(
+          trk_cv_rd_addr
+      ) == group |-> trk_owed[group])
+      else $error("tracker read of group %0d after its contents changed", group);
+    end
+  endgenerate
+
+endmodule
+
+bind brk_rsp brk_rsp_checker #(
+    .NUM_TX          (NUM_TX),
+    .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+    .NUM_SLOTS       (NUM_SLOTS)
+) u_rsp_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run_start       (run_start),
+    .admit           (u_ingest.u_desc.admit),
+    .admit_tx        (u_ingest.u_desc.head_tx),
+    .admit_hop       (u_ingest.u_desc.desc_hop_reg),
+    .admit_sample    (u_ingest.u_desc.sample),
+    .cv_wr_en        (u_clutter.cv_wr_en),
+    .cv_wr_addr      (u_clutter.cv_wr_addr),
+    .bf_cv_rd_en     (bf_cv_rd_en),
+    .bf_cv_rd_addr   (bf_cv_rd_addr),
+    .bf_sample_end   (u_bf.sample_end),
+    .bf_hop          (u_bf.cur_hop_reg),
+    .bf_sample       (u_bf.cur_sample_reg),
+    .trk_cv_rd_en    (trk_cv_rd_en),
+    .trk_cv_rd_addr  (trk_cv_rd_addr),
+    .trk_run         (u_track.run_reg),
+    .trk_vectors_read(u_track.core_vectors_read)
+);
