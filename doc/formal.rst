@@ -52,13 +52,23 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - 3
      - 1 s and 2 s
    * - ``stream``, tasks ``beats256`` and ``beats512``
-     - ``brk_feat_stream``, DEPTH_BEATS 256 and 512 (512 is the small build)
+     - ``brk_feat_stream``, DEPTH_BEATS 256 and 512 (512 is the small build),
+       RAM read data cut
      - 8
-     - 6 s and 12 s
+     - 7 s and 10 s
    * - ``ingest``, tasks ``small`` and ``large``
      - ``brk_ingest_desc`` with ``brk_ingest_readout``, both builds
      - 4
      - 14 s and 13 s
+   * - ``stft``, tasks ``small`` and ``large``
+     - ``brk_stft``, both builds, ``bin_valid`` and ``column_open`` cut
+     - 4
+     - 4 s and 4 s
+   * - ``feat``, tasks ``small`` and ``large``
+     - ``brk_feat``, both builds, the stream FIFO, moments, history, divider
+       and energy codes cut
+     - 4
+     - 2 s and 2 s
    * - ``bf``, task ``bmc``
      - ``brk_bf``, small build, multiply-accumulate results and coefficients
        cut to free values
@@ -113,7 +123,12 @@ Properties
        ``m_axis_spec_tlast`` falls on beat 130 of a column and a dropped
        column leaves no beat. A kept column always has room for its remaining
        words. ``drop`` pulses exactly after an open without room. The stream
-       holds while stalled, and ``tvalid`` is low in reset.
+       holds while stalled, and ``tvalid`` is low in reset. A word written to
+       the RAM and chosen by the prover is not written over before it is
+       read, is read at its turn, and leaves as the next two beats after
+       every word written before it, low half first, with the value it was
+       written with. So words leave in the order written, none lost or
+       duplicated.
    * - ``ingest``
      - Descriptors follow one another in slot order from the run start (hop,
        sample, TX, first and last fields), one for each issue. A resolved slot
@@ -123,6 +138,22 @@ Properties
        is being acquired. Chirps waiting in the queue hold distinct banks that
        have finished acquisition. The pipelined hop incrementer always
        presents the next hop number when it is used.
+   * - ``stft``
+     - A column opens only while a bank is free or is released in the same
+       cycle. No bin is written into a bank that holds a finished column not
+       yet released, or into the bank read in that cycle. Each finished
+       column is held until exactly one release, oldest first, and the bank
+       count equals the finished columns held plus the column being written.
+       ``col_done_valid`` pulses in the cycle after the last bin of a column.
+   * - ``feat``
+     - Each finished column is read once: all 128 addresses in velocity order
+       (64 - i), in consecutive cycles, from the bank named in its
+       ``col_info``, then released in the cycle after its last read. Columns
+       are read and released oldest first, only finished columns are
+       released, and each release comes in the 136th cycle after the
+       column's ``col_done_valid``, within the reader contract of ``stft``.
+       With the ``stft`` proof this shows that a bank is never written while
+       it is read and that each column is read once.
    * - ``bf``
      - Within 110 cycles of reset, which holds the first slow-time sample
        (it ends at cycle 106 at the earliest), each slot's ring is written
@@ -147,7 +178,19 @@ it.
        direction.
    * - ``stream``
      - A column arrives as the feature pass sends it: the open with bin 0, then
-       127 more bins, with any gaps.
+       127 more bins, with any gaps. The RAM returns the word last written at
+       an address (assumed for the chosen word, because its read data is cut).
+   * - ``stft``
+     - Bins come in frames of 128 that open with their first bin, with any
+       gaps, as the transform and power stages deliver them. The reader
+       releases only finished columns, oldest first, at the latest in the
+       256th cycle after their ``col_done_valid``, and reads only the oldest
+       finished bank, or the next one in the cycle of a release. The ``feat``
+       proof proves this contract for ``brk_feat``.
+   * - ``feat``
+     - The column engine sends bins in frames of 128 from reset, with any
+       gaps, and pulses ``col_done_valid`` in the cycle after the last bin of
+       each frame (proved for ``brk_stft`` by the ``stft`` proof).
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
        starts it.
@@ -159,7 +202,11 @@ it.
        queue within 16 entries. ``run_start`` comes with the rise of ``run``.
 
 The timeline contract is checked in simulation by ``test-formal_sva_ingest``
-(below), not proved.
+(below), not proved. The reader contract of ``stft`` is also asserted in simulation
+by the checker of ``brk_feat`` (``rtl/brk_feat_checker.sv``). The frame
+contract of both proofs is asserted in simulation at the transform output
+by the checker of ``brk_stft``, whose power stages delay the valid and first
+flags alike. It is not proved.
 
 Simulation
 ----------
@@ -172,16 +219,19 @@ contract on the real timeline. ``make test-formal_sva_ingest`` runs the ingest
 unit test with the file added. To run the assertions in another test, add the
 file to its file list after the RTL.
 
+The ``stream`` word order and the ``stft`` bank properties are written again
+as concurrent assertions in the bound checkers ``rtl/brk_feat_checker.sv``
+(a scoreboard of the words written to the FIFO's RAM against every beat, and
+the release deadline of each column) and ``rtl/brk_stft_checker.sv`` (no bin
+into a bank that holds a finished column or is read), so they run in every
+unit and top-level test that compiles the checkers.
+
 Not proved
 ----------
 
-* The order of the words inside the spectrogram FIFO's RAM. A tagged-word
-  invariant over every RAM address was written but its induction step did not
-  finish in ten minutes, so only the beat accounting above is proved and the
-  data order rests on simulation.
-* The column-buffer banks of ``brk_stft``. The engine does not wait for a
-  bank, so the rule that a bank is released before it is written again holds
-  only with the pace of ``brk_feat``. Proving it needs both units together.
+* The RAM array behind ``brk_feat_stream`` and the frame pace of the
+  transform and power stages of ``brk_stft``. Both proofs cut these and
+  assume them as stated under Contracts.
 * The ring invariant of ``brk_bf`` beyond the first sample after reset. An
   unbounded proof needs invariants over the multiply-accumulate pipeline,
   which were not written.

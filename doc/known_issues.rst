@@ -79,9 +79,7 @@ other kind is not excused.
        tests run at 2,800 or more.
    * - Formal proofs
      - Test gap
-     - The column-bank ownership of the column engine is not proved, the
-       ring proof of the beamformer is bounded at depth 110, and the word
-       order inside the spectrogram FIFO's RAM is not proved
+     - The ring proof of the beamformer is bounded at depth 110
        (``doc/formal.rst``).
    * - Restart timing in the model
      - Weakness

@@ -23,6 +23,8 @@ module brk_feat_checker #(
     input logic        open_valid,
     input logic        open_room,
     input logic        word_write,
+    input logic [63:0] word_data,
+    input logic        out_half,
     input logic [11:0] words_used,
     input logic        spec_drop,
     input logic        tvalid,
@@ -34,6 +36,8 @@ module brk_feat_checker #(
   localparam DEPTH_WORDS = DEPTH_BEATS / 2;
   localparam COLUMN_WORDS = 65;
   localparam COLUMN_BEATS = 130;
+  localparam WORD_AW = $clog2(DEPTH_WORDS);
+  localparam [8:0] RELEASE_AGE = 9'd255;
 
   // Columns arrive whole
   assert property (@(posedge clk) disable iff (!rst_n) col_done_valid |-> bin_count == 7'd0)
@@ -79,6 +83,35 @@ module brk_feat_checker #(
   ) && read_run == 8'd0)
   else $error("brk_feat: release outside the end of a read pass");
 
+  // Every column is released at the latest in the 256th cycle after its
+  // col_done, the pace the column engine's banks rely on
+  logic [1:0] held_count;
+  logic [8:0] held_age[3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else begin
+      held_count <= held_count + col_done_valid - col_release;
+      if (col_release) begin
+        held_age[0] <= held_age[1] + 1'b1;
+        held_age[1] <= held_age[2] + 1'b1;
+      end else begin
+        held_age[0] <= held_age[0] + 1'b1;
+        held_age[1] <= held_age[1] + 1'b1;
+      end
+      held_age[2] <= held_age[2] + 1'b1;
+      if (col_done_valid) held_age[held_count-col_release] <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) col_release |-> held_count != 2'd0)
+  else $error("brk_feat: release without a finished column");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_count != 2'd0 && held_age[0] == RELEASE_AGE |-> col_release)
+  else $error("brk_feat: column held past 256 cycles after its col_done");
+
   // Divider range: the quotient fits its width
   assert property (@(posedge clk) disable iff (!rst_n)
       divide_start && divisor != 18'd0 |->
@@ -116,6 +149,34 @@ module brk_feat_checker #(
       open_valid && !open_room
   ))
   else $error("brk_feat: drop pulse without a dropped column");
+
+  // Words leave the FIFO in the order written, none lost or repeated
+  logic [       63:0] sent_words                        [DEPTH_WORDS];
+  logic [  WORD_AW:0] sent_count;
+  logic [WORD_AW-1:0] sent_wr;
+  logic [WORD_AW-1:0] sent_rd;
+  wire                beat_take = tvalid && tready;
+  wire  [       63:0] oldest_word = sent_words[sent_rd];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_count <= '0;
+      sent_wr    <= '0;
+      sent_rd    <= '0;
+    end else begin
+      if (word_write) begin
+        sent_words[sent_wr] <= word_data;
+        sent_wr             <= sent_wr + 1'b1;
+      end
+      if (beat_take && out_half) sent_rd <= sent_rd + 1'b1;
+      sent_count <= sent_count + word_write - (beat_take && out_half);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take |-> sent_count != '0 &&
+      tdata == (out_half ? oldest_word[63:32] : oldest_word[31:0]))
+  else $error("brk_feat: stream beat is not the next half of the oldest word written");
 
   // AXI4-Stream rules
   assert property (@(posedge clk) !rst_n |-> !tvalid)
@@ -164,6 +225,8 @@ bind brk_feat brk_feat_checker #(
     .open_valid       (u_stream.open_valid),
     .open_room        (u_stream.room),
     .word_write       (u_stream.wr_en),
+    .word_data        (u_stream.wr_data),
+    .out_half         (u_stream.out_half_reg),
     .words_used       (12'(u_stream.used_reg)),
     .spec_drop        (spec_drop),
     .tvalid           (m_axis_spec_tvalid),

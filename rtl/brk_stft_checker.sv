@@ -135,6 +135,17 @@ module brk_stft_checker #(
       col_rd_en && bin_valid |-> {col_rd_bank, col_rd_addr} != {write_bank, bin_index})
   else $error("brk_stft: column read and write of one address in one cycle");
 
+  // No bin goes to a bank that holds a finished column, or that is read
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bin_valid |->
+      !(ready_count > 2'd0 && !col_release && write_bank == oldest_bank) &&
+      !(ready_count > 2'd1 && write_bank == next_bank) &&
+      !(ready_count > 2'd2 && write_bank == ((next_bank == 2'd2) ? 2'd0 : next_bank + 2'd1)))
+  else $error("brk_stft: bin written into bank %0d that holds a finished column", write_bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n) col_rd_en && bin_valid |-> col_rd_bank != write_bank)
+  else $error("brk_stft: one bank read and written in one cycle");
+
   assert property (@(posedge clk) disable iff (!rst_n) col_done_valid |-> col_info_bank != 2'd3)
   else $error("brk_stft: column in bank 3");
 

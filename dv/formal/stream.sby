@@ -14,6 +14,8 @@ beats256: read_slang -G DEPTH_BEATS=256 --top stream_formal stream_formal.sv brk
 beats512: read_slang -G DEPTH_BEATS=512 --top stream_formal stream_formal.sv brk_feat_stream.v brk_ram_1r1w.v
 prep -top stream_formal
 flatten
+cutpoint w:u_stream.rd_data
+opt_clean
 memory_map
 opt -fast
 

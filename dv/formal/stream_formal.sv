@@ -9,7 +9,8 @@ module stream_formal #(
     input wire [63:0] open_word,
     input wire        bin_valid,
     input wire [31:0] bin_data,
-    input wire        tready
+    input wire        tready,
+    input wire        pick
 );
 
   localparam DEPTH = DEPTH_BEATS / 2;
@@ -132,6 +133,106 @@ module stream_formal #(
       end
     end
     if (!init_reg && !rst_n) a_reset_quiet : assert (!tvalid);
+  end
+
+  // Track one word the prover picks from its write to its two beats. The RAM
+  // read data is cut in the sby script, and its contract is assumed: a read
+  // returns the word last written at its address.
+  localparam [2:0] T_IDLE = 3'd0;
+  localparam [2:0] T_STORED = 3'd1;
+  localparam [2:0] T_FLIGHT = 3'd2;
+  localparam [2:0] T_QUEUED = 3'd3;
+  localparam [2:0] T_DONE = 3'd4;
+
+  reg  [     2:0] t_phase_reg;
+  reg  [  AW-1:0] t_addr_reg;
+  reg  [    63:0] t_data_reg;
+  reg  [    AW:0] t_ahead_reg;
+  reg  [    AW:0] t_stored_ahead_reg;
+  reg  [     1:0] t_pipe_reg;
+  reg  [     1:0] t_slot_reg;
+
+  wire            rd_issue = u_stream.rd_issue;
+  wire            word_arrive = u_stream.word_arrive;
+  wire            word_take = u_stream.word_take;
+  wire            beat_take = tvalid & tready;
+  wire [    63:0] rd_data = u_stream.rd_data;
+  wire            t_issue = (t_phase_reg == T_STORED) && rd_issue && t_stored_ahead_reg == '0;
+  wire            t_arrive = word_arrive && t_pipe_reg[1];
+  wire [    AW:0] take_count = {{AW{1'b0}}, word_take};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_phase_reg <= T_IDLE;
+      t_pipe_reg  <= 2'b00;
+    end else begin
+      t_pipe_reg <= {t_pipe_reg[0], t_issue};
+      case (t_phase_reg)
+        T_IDLE: begin
+          if (u_stream.u_ram.wr_en && pick) begin
+            t_phase_reg        <= T_STORED;
+            t_addr_reg         <= u_stream.u_ram.wr_addr;
+            t_data_reg         <= u_stream.u_ram.wr_data;
+            t_ahead_reg        <= used - take_count;
+            t_stored_ahead_reg <= stored - {{AW{1'b0}}, rd_issue};
+          end
+        end
+        T_STORED: begin
+          if (word_take) t_ahead_reg <= t_ahead_reg - 1'b1;
+          if (rd_issue && t_stored_ahead_reg != '0) t_stored_ahead_reg <= t_stored_ahead_reg - 1'b1;
+          if (t_issue) t_phase_reg <= T_FLIGHT;
+        end
+        T_FLIGHT: begin
+          if (word_take) t_ahead_reg <= t_ahead_reg - 1'b1;
+          if (t_arrive) begin
+            t_phase_reg <= T_QUEUED;
+            t_slot_reg  <= queue_wr;
+          end
+        end
+        T_QUEUED: begin
+          if (word_take) begin
+            if (t_ahead_reg == '0) t_phase_reg <= T_DONE;
+            else t_ahead_reg <= t_ahead_reg - 1'b1;
+          end
+        end
+        default: t_phase_reg <= T_DONE;
+      endcase
+    end
+  end
+
+  // Assume the RAM contract for the picked word only
+  always @(*) begin
+    if (!init_reg && rst_n && t_arrive) assume (rd_data == t_data_reg);
+  end
+
+  // The picked word is never overwritten, leaves the RAM at its turn, and
+  // its two beats are the next ones after every word written before it
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      a_t_phase : assert (t_phase_reg <= T_DONE);
+      a_t_pipe : assert (t_pipe_reg != 2'b11 && ((t_pipe_reg != 2'b00) == (t_phase_reg == T_FLIGHT)));
+      if (t_phase_reg == T_STORED) begin
+        a_t_no_overwrite : assert (!(u_stream.u_ram.wr_en && u_stream.u_ram.wr_addr == t_addr_reg));
+        a_t_stored_place : assert (t_stored_ahead_reg < stored &&
+                                   t_addr_reg == rd_ptr + t_stored_ahead_reg[AW-1:0]);
+        a_t_stored_ahead : assert (t_ahead_reg == t_stored_ahead_reg + {{(AW - 1) {1'b0}}, inflight} +
+                                   {{(AW - 2) {1'b0}}, queued});
+        if (t_issue) a_t_issue_addr : assert (u_stream.u_ram.rd_en && u_stream.u_ram.rd_addr == t_addr_reg);
+      end
+      if (t_phase_reg == T_FLIGHT) begin
+        if (t_pipe_reg[0]) a_t_flight_early : assert (pipe[0] && t_ahead_reg == {{(AW - 2) {1'b0}}, queued} + pipe[1]);
+        if (t_pipe_reg[1]) a_t_flight_late : assert (pipe[1] && t_ahead_reg == {{(AW - 2) {1'b0}}, queued});
+      end
+      if (t_phase_reg == T_QUEUED) begin
+        a_t_queued_place : assert (t_ahead_reg < {{(AW - 2) {1'b0}}, queued} &&
+                                   t_slot_reg == queue_rd + t_ahead_reg[1:0]);
+        a_t_queued_word : assert (u_stream.queue_reg[t_slot_reg] == t_data_reg);
+        if (t_ahead_reg == '0 && beat_take)
+          a_t_beat : assert (tdata == (out_half ? t_data_reg[63:32] : t_data_reg[31:0]));
+      end
+      if (t_phase_reg == T_STORED || t_phase_reg == T_FLIGHT)
+        a_t_not_taken : assert (!(word_take && t_ahead_reg == '0));
+    end
   end
 
 
