@@ -70,13 +70,13 @@ other kind is not excused.
        history unless software raises ``FLOOR``. The tests set it.
    * - ``test-top-large-min-spacing``
      - Failing test
-     - At the minimum ramp spacing of the large build (1,792 cycles) the
-       chirp latency is not constant and a strobe of hop 0 finds no free
-       chirp bank (OVERRUN). The TX0 chirp of a slow-time sample waits until
-       the beamformer has released the previous sample, about 2,693 cycles
-       after the previous TX0 chirp's last sample, so the RTL holds the
-       chirp latency only from about that spacing. The other large-build
-       tests run at 2,800 or more.
+     - The case runs at 1,792 cycles, the minimum ramp spacing of the large
+       build before the channel-vector term T_CV was added to it. The TX0
+       chirp of a slow-time sample waits for the release of the sample
+       before it, so the large build keeps a constant chirp latency only
+       from 2,761 cycles (Timing). At 1,792 the case lies below the minimum,
+       its chirp latency is not constant and a strobe of hop 0 finds no free
+       chirp bank (OVERRUN). The case needs the corrected minimum.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110
@@ -87,15 +87,18 @@ other kind is not excused.
        restart while the pipeline may still be busy.
        ``test-top-dr-enable-restart`` therefore gives the model the enable
        write at a later cycle that yields the same outputs.
-   * - ``test-top-small-overrun``
+   * - ``test-top-small-overrun`` and ``test-top-large-overrun``
      - Failing test
-     - After the OVERRUN gap of hop 0, sample 10, the gap's channel-vector
-       release admits chirp 12 to read-out before the beamformer has read
-       chirp 11, so one ring sample of hop 0 (sample 11, slot 1 at range bin
-       0) is beamformed partly from chirp 12. The read-out rules of the
-       specification (Timing, Below the minimum spacing) let any release
-       free the channel vectors of both TX. The requirements allow no
-       corrupted ring sample after an overrun.
+     - Both cases run below the minimum spacing, and the paced read-out of
+       the model still frees a TX's channel-vector group by any release
+       after that TX's previous admission. The RTL frees a group only by the
+       release of the slow-time sample that took it (Timing, Below the
+       minimum spacing), so after an OVERRUN gap chirps are admitted later
+       than the model expects and their chirp, channel-vector, hop-power
+       and ring records differ (54 and 19 chirp records). The ownership
+       checker of ``brk_rsp`` reports no channel-vector write before a
+       read in either case. The model has to take the release rule from the
+       specification.
    * - Mutants M12 and M29
      - Weakness
      - Both are proved equivalent with SymbiYosys under an input rule (lane
