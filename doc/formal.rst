@@ -55,7 +55,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - ``brk_feat_stream``, DEPTH_BEATS 256 and 512 (512 is the small build),
        RAM read data cut
      - 8
-     - 7 s and 10 s
+     - 40 s and 40 s
    * - ``ingest``, tasks ``small`` and ``large``
      - ``brk_ingest_desc`` with ``brk_ingest_readout``, both builds
      - 4
@@ -63,12 +63,12 @@ with other jobs. The depth is the length of the induction in cycles, or for
    * - ``stft``, tasks ``small`` and ``large``
      - ``brk_stft``, both builds, ``bin_valid`` and ``column_open`` cut
      - 4
-     - 4 s and 4 s
+     - 2 s and 2 s
    * - ``feat``, tasks ``small`` and ``large``
      - ``brk_feat``, both builds, the stream FIFO, moments, history, divider
        and energy codes cut
      - 4
-     - 2 s and 2 s
+     - 1 s and 1 s
    * - ``bf``, task ``bmc``
      - ``brk_bf``, small build, multiply-accumulate results and coefficients
        cut to free values
@@ -79,7 +79,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - 110
      - 45 s to 66 s
 
-The whole set takes one to three minutes.
+The whole set takes one to five minutes.
 
 Properties
 ----------
