@@ -1045,8 +1045,9 @@ T_CV is the shortest spacing at which a ramp finds the channel-vector group
 of its TX released by the slow-time sample before it, in the cycle in which
 the ramp is due for admission (see Below the minimum spacing). It is
 4N + K_CLUT + S (8C + 8) + 27 for a hop with TRACK_EN clear, and
-4N + K_CLUT + max(S (8C + 8) + 28, B + GUARD + TRAIN + 36) + MAX_DET C for a
-hop with TRACK_EN set. The figures in the table take the largest legal
+4N + K_CLUT + max(S (8C + 8) + 28, Q(h) - P(h) + 15) + MAX_DET C for a hop
+with TRACK_EN set, where Q(h) - P(h) is the detector time given under Below
+the minimum spacing. The figures in the table take the largest legal
 settings (TRACK_EN set, MAX_DET 8, GUARD 7, TRAIN 15). With TRACK_EN clear
 the large build needs 2,696 cycles and the small build still 1,920.
 
