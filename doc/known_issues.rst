@@ -79,8 +79,11 @@ other kind is not excused.
        chirp bank (OVERRUN). The case needs the corrected minimum.
    * - Formal proofs
      - Test gap
-     - The ring proof of the beamformer is bounded at depth 110
-       (``doc/formal.rst``).
+     - The ring proof of the beamformer is bounded at depth 110. The
+       column-bank and read-pass proofs assume that the transform delivers
+       bins in frames of 128, and the spectrogram FIFO proof assumes that
+       its RAM returns the word last written at an address. Both contracts
+       are checked in simulation only (``doc/formal.rst``).
    * - Restart timing in the model
      - Weakness
      - The model does not time ``STATUS.BUSY`` exactly, so it refuses a
