@@ -107,7 +107,8 @@ Self-tests
        slow slump
    * - ``timeline``
      - Missing, early, wrong-TX, cut-short and stray cases, the window edge,
-       a shared strobe and sample cycle, re-anchoring and overrun
+       a shared strobe and sample cycle, re-anchoring, overrun and the paced
+       read-out (below)
    * - ``tracker``
      - CA-CFAR peaks, detection angle, birth, following, holding and death
    * - ``end-to-end``
@@ -195,15 +196,34 @@ the cycle in which each chirp bank is free again and predicts every OVERRUN
 gap. The release of each hop follows the beamformer's end of the hop, and a
 hop released after T_end(h) + L_DEC carries the late flag and sets ``LATE``.
 
+Each TX has one channel-vector group. A chirp's admission takes its TX's
+group for the chirp's slow-time sample, and the chirp of that TX admitted
+next waits for the release of exactly that sample. A gap takes no group, so
+the live ramp of a pair with one gap is freed by the release of the gap
+sample. The release of a hop's last sample follows the tracker's angle reads
+when the tracker runs. For this the model counts the peaks the tracker keeps
+from the hop power of the hop's complete chirps, which it works out ahead of
+the hop engine. The log names every chirp that waits for its group, with
+the sample it waits for.
+
 In ``exp_chirps.txt`` a paced chirp reports its admission cycle less 2, the
 last sample set a chirp admitted at once would have had, so the testbench's
 latency monitor checks every admission exactly. A late hop adds its release
 cycle to its line of ``exp_timing.txt``.
 
-A paced case fails in the model when the tracker runs (``TRACK_EN`` set), when
-eight or more resolved slots may wait for issue (the queue limit would hold a
-window), when the beamformer's queue of eight samples could overflow, when a
-hop's swap comes after its hop-end event, and when no pending-hop entry is
-free for a hop. Where the rules admit a chirp before the beamformer has read
-the previous chirp of the same TX, the model logs it and still expects the
-ring sample from the older chirp's own vectors, as the requirements demand.
+A paced case fails in the model when eight or more resolved slots may wait
+for issue (the queue limit would hold a window), when the beamformer's queue
+of eight samples could overflow, when 128 or more slow-time samples are
+issued and not yet released, when a hop's swap comes after its hop-end
+event, and when no pending-hop entry is free for a hop.
+
+The self-test group ``timeline`` checks the pacing against cycles worked out
+by hand: the admissions of both builds at a spacing below the minimum, a gap
+sample that frees nothing in the small build, a gap sample that frees the
+live ramp of its pair in the large build, and the release of a hop's last
+sample after 0 and 3 kept peaks with the table-ready time that follows. No
+self-test or case reaches the limit of 128 open samples, because the queue
+limits above stop a case long before it. None makes a first chirp wait for
+the tracker's hold of a hop-power bank either. Worked through by hand, that
+hold ends long before the next hop of the same parity starts, because the
+16 NUM_TX ramp slots of the hop between take far longer than B + 2 cycles.

@@ -15,7 +15,7 @@ from ingest import ingest
 from regs import IRQ_ALARM, IRQ_CANDIDATE, IRQ_HOP_DONE, RegisterFile, StatusBits
 from rfft import range_profiles
 from timeline import Timeline
-from track import FREE, LIVE, Entry, TrackSlot, track_hop
+from track import FREE, LIVE, Entry, TrackSlot, cfar_peaks, track_hop
 
 
 class SlotState:
@@ -57,6 +57,12 @@ class Run:
         latency = self.options.get("bank_free_latency")
         self.timeline = Timeline(build, self.regs, self.adc, self.status,
                                  None if latency is None else int(latency), "paced" in self.options)
+        self.cv = {}
+        self.hop_power = {}
+        self.clutter = Clutter(build)
+        self.chirps_done = 0
+        if self.timeline.pace is not None:
+            self.timeline.pace.kept_peaks = self._kept_peaks
         self.timeline.run_until(self.hops, budget, self.stop, self.start)
         self.slots = self.timeline.resolved_slots(self.hops)
         self.completed_hops = [h for h in range(self.hops) if h in self.timeline.t_end]
@@ -68,9 +74,9 @@ class Run:
             self.plan = self.timeline.pace.releases_of(t_end)
             late = [h for h in self.plan if self.plan[h][1]]
             self.log(f"paced read-out: {len(late)} hops released late {late}")
-            for hop, sample, tx, admit, end in self.timeline.pace.overwrites:
-                self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} admitted at cycle "
-                         f"{admit}, before the beamformer ends the sample before in cycle {end}")
+            for hop, sample, tx, owner, wait in self.timeline.pace.waits:
+                self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} waits {wait} cycles "
+                         f"for the release of sample {owner % 16} of hop {owner // 16}")
         self.log(f"timeline resolved {len(self.slots)} ramp slots, "
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()
@@ -79,26 +85,40 @@ class Run:
 
     # Ingest, range FFT and clutter for every complete chirp
     def _chirp_path(self):
-        build = self.build
+        self._chirps_until(len(self.slots))
+        limit = len(self.slots)
+        self.cv = {k: vectors for k, vectors in self.cv.items() if k < limit}
         complete = [s for s in self.slots if not s.gap]
-        self.cv = {}
-        self.hop_power = {}
+        self.hop_power = {h: p for h, p in self.hop_power.items()
+                          if any(s.hop == h for s in complete)}
+        if complete:
+            self.log(f"chirp path processed {len(complete)} complete chirps")
+
+    def _chirps_until(self, end):
+        """Process the complete chirps of slots below end, in slot order, once each."""
+        build = self.build
+        slots = [self.timeline.slots[k] for k in range(self.chirps_done, end)]
+        self.chirps_done = max(self.chirps_done, end)
+        complete = [s for s in slots if not s.gap]
         if not complete:
             return
         samples = np.stack([self.adc.samples[s.first_sample:s.first_sample + build.n]
                             for s in complete])
         y_re_all, y_im_all = range_profiles(ingest(samples, build.n))
-        clutter = Clutter(build)
         for index, slot in enumerate(complete):
             shift = self.timeline.hop_set(slot.hop).clutter_shift
-            y_re, y_im = clutter.chirp(slot.tx, y_re_all[index], y_im_all[index], shift)
+            y_re, y_im = self.clutter.chirp(slot.tx, y_re_all[index], y_im_all[index], shift)
             self.cv[slot.k] = (y_re, y_im)
             power = (y_re * y_re + y_im * y_im).sum(axis=0)
             if slot.hop in self.hop_power:
                 self.hop_power[slot.hop] += power
             else:
                 self.hop_power[slot.hop] = power
-        self.log(f"chirp path processed {len(complete)} complete chirps")
+
+    def _kept_peaks(self, hop):
+        """Peaks the tracker keeps for hop, from the hop power of its complete chirps."""
+        self._chirps_until((hop + 1) * self.build.ramps_per_hop)
+        return len(cfar_peaks(self.hop_power[hop], self.timeline.hop_set(hop).per_hop()))
 
     def _sample_vectors(self, m):
         """Channel vectors of slow-time sample m, or None for a gap sample."""

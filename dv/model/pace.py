@@ -1,5 +1,7 @@
 # Read-out, beamformer and release timing below the minimum spacing
 
+import math
+
 from common import ModelError
 
 # Clutter latency of each build and the queue depths of the specification
@@ -7,6 +9,7 @@ K_CLUT = {"small": 38, "large": 45}
 QUEUE_LIMIT = 8
 BF_QUEUE = 8
 PENDING_HOPS = 2
+RELEASE_TAGS = 128
 
 
 class Pace:
@@ -14,26 +17,32 @@ class Pace:
 
     Slots arrive in slot order as the timeline resolves them. A complete
     chirp's admission to read-out is fixed as soon as it is resolved, so the
-    timeline can ask when its chirp bank is free again.
+    timeline can ask when its chirp bank is free again. kept_peaks(hop) gives
+    the number of peaks the tracker keeps for a hop whose tracker runs.
     """
 
-    def __init__(self, build, hop_set):
+    def __init__(self, build, hop_set, kept_peaks=None):
         self.build = build
         self.hop_set = hop_set
+        self.kept_peaks = kept_peaks
         self.k_clut = K_CLUT[build.name]
         self.pass_cycles = build.slots * (8 * build.channels + 8) + 23
         self.slots = {}
+        self.gaps = {}
         self.last_issue = None
         self.last_admit = None
-        self.last_admit_tx = {}
-        self.last_admit_sample = {}
         self.last_d = None
-        self.releases = []
+        self.owner = {}
+        self.sample_issue = {}
         self.sample_d = {}
         self.b = {}
         self.v = {}
         self.hop_v = {}
-        self.overwrites = []
+        self.hop_power_done = {}
+        self.tracker_hops = set()
+        self.release_cycle = {}
+        self.admitted_hops = set()
+        self.waits = []
 
     # Slot queue
     def add(self, slot, cycle):
@@ -48,39 +57,39 @@ class Pace:
             d = issue + 4 * self.build.n + self.k_clut - 1
         self._check_queue(k, cycle)
         self.slots[k] = (cycle, issue)
+        self.gaps[k] = slot.gap
+        self.sample_issue.setdefault(16 * slot.hop + slot.sample, issue)
         self.last_issue = issue
         self.last_d = d
         if slot.tx == self.build.num_tx - 1:
-            self._sample(slot.hop, slot.sample, d)
+            self._sample(slot, d)
         return None if slot.gap else issue
 
     def _admit(self, slot, earliest):
         build = self.build
-        params = self.hop_set(slot.hop).per_hop()
-        if params["track_en"]:
-            raise ModelError(f"hop {slot.hop}: the read-out timing with the tracker running is "
-                             f"not modelled")
         admit = earliest
         if self.last_admit is not None:
             admit = max(admit, self.last_admit + 2 * build.n + 1)
 
-        # A release after the previous admission of this TX
-        previous = self.last_admit_tx.get(slot.tx)
-        if previous is not None:
-            later = [r for r in self.releases if r > previous]
-            if not later:
-                raise ModelError(f"hop {slot.hop} sample {slot.sample} TX {slot.tx}: no release "
-                                 f"follows the previous admission of the TX")
-            admit = max(admit, later[0])
+        # Wait for the release of the sample that took the TX group
+        owner = self.owner.get(slot.tx)
+        if owner is not None:
+            freed = self.release(owner)
+            if freed > admit:
+                self.waits.append((slot.hop, slot.sample, slot.tx, owner, freed - admit))
+            admit = max(admit, freed)
 
-            # A release from an older sample lets the chirp overwrite vectors still to be
-            # read. The expected ring keeps the older chirp's own vectors, as required.
-            sample = self.last_admit_sample[slot.tx]
-            if admit <= self.v.get(sample, admit):
-                self.overwrites.append((slot.hop, slot.sample, slot.tx, admit, self.v[sample]))
+        # Keep the first chirp of a hop off a hop-power bank the tracker holds
+        if slot.hop not in self.admitted_hops:
+            self.admitted_hops.add(slot.hop)
+            for hop in self.tracker_hops:
+                if hop % 2 == slot.hop % 2 and hop < slot.hop:
+                    p = self.hop_power_done[hop]
+                    bins = build.bins
+                    if p + 1 <= admit <= p + bins + 2:
+                        admit = p + bins + 3
         self.last_admit = admit
-        self.last_admit_tx[slot.tx] = admit
-        self.last_admit_sample[slot.tx] = 16 * slot.hop + slot.sample
+        self.owner[slot.tx] = 16 * slot.hop + slot.sample
         return admit
 
     def _check_queue(self, k, cycle):
@@ -90,7 +99,8 @@ class Pace:
                              f"queue limit may hold a window")
 
     # Beamformer passes, one slow-time sample at a time
-    def _sample(self, hop, sample, d):
+    def _sample(self, slot, d):
+        hop, sample = slot.hop, slot.sample
         m = 16 * hop + sample
         self.sample_d[m] = d
         before = self.v.get(m - 1)
@@ -100,27 +110,63 @@ class Pace:
                 raise ModelError(f"hop {hop}: the previous hop has no beamformer timing")
             v_last = self.hop_v[hop - 1]
             columns_read = v_last + 4 + 128 * self.build.slots
-            features = v_last + 334 + 128 * self.build.slots
-            start = max(start + 1, columns_read + 1, features + 2) + 2
+            start = max(max(start + 1, columns_read + 1, self.features_done(hop - 1) + 2) + 1,
+                        self.table_ready(hop - 1)) + 1
         self.b[m] = start
         self.v[m] = start + self.pass_cycles
-        self.releases.append(self.v[m] + 1)
         waiting = [j for j, taken in self.sample_d.items() if taken <= d and self.b[j] > d]
         if len(waiting) > BF_QUEUE:
             raise ModelError(f"sample {m}: the beamformer queue holds {len(waiting)} samples")
         if sample == 15:
             self.hop_v[hop] = self.v[m]
 
-    # Release of a hop's records
+            # Run the tracker on a hop whose last sample is not a gap
+            if self.hop_set(hop).per_hop()["track_en"] and not self._sample_gap(slot):
+                self.tracker_hops.add(hop)
+                self.hop_power_done[hop] = d + 11
+
+    def _sample_gap(self, slot):
+        first = slot.k - slot.tx
+        return any(self.gaps.get(k, True) for k in range(first, first + self.build.num_tx))
+
+    def release(self, m):
+        """Cycle of the channel-vector release of sample m."""
+        if m in self.release_cycle:
+            return self.release_cycle[m]
+        hop = m // 16
+        if m % 16 == 15 and hop in self.tracker_hops:
+            angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
+            peaks = self.kept_peaks(hop)
+            if peaks == 0:
+                cycle = angle_start + 2
+            else:
+                cycle = angle_start + peaks * self.build.channels + 4
+        else:
+            cycle = self.v[m] + 1
+        self.release_cycle[m] = cycle
+        return cycle
+
+    # Tracker and feature times
+    def detector_end(self, hop):
+        params = self.hop_set(hop).per_hop()
+        return self.hop_power_done[hop] + self.build.bins + params["guard"] + params["train"] + 21
+
     def features_done(self, hop):
         return self.hop_v[hop] + 334 + 128 * self.build.slots
+
+    def table_ready(self, hop):
+        if hop not in self.tracker_hops:
+            return 0
+        return self.features_done(hop) + 9 * self.build.slots + 16
 
     def swap(self, hop):
         return self.b.get(16 * hop)
 
+    # Release of a hop's records
     def releases_of(self, t_end):
         """{hop: (start of release, late)} for the completed hops, in hop order."""
         build = self.build
+        self._check_tags()
         out = {}
         previous = None
         for hop in sorted(t_end):
@@ -142,3 +188,13 @@ class Pace:
             out[hop] = (start, start > t_end[hop] + build.l_dec - 3)
             previous = start
         return out
+
+    def _check_tags(self):
+        # Count open samples, as a release names its sample by hop mod 8 and index
+        issued = sorted(self.sample_issue)
+        released = {m: self.release(m) if m in self.v else math.inf for m in issued}
+        for m in issued:
+            cycle = self.sample_issue[m]
+            open_samples = [j for j in issued if self.sample_issue[j] <= cycle < released[j]]
+            if len(open_samples) >= RELEASE_TAGS:
+                raise ModelError(f"sample {m}: {len(open_samples)} samples issued and not released")

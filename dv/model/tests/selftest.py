@@ -302,6 +302,26 @@ def schedule(build, ramps, change=None):
     return events
 
 
+def pace_feed(build, params, peaks=0):
+    """A Pace fed with resolved slots by hand, and a function add(k, cycle, gap)."""
+    from common import Build
+    from pace import Pace
+    from timeline import Slot
+
+    class HopSet:
+        def per_hop(self):
+            return dict(dict(track_en=0, guard=0, train=0, max_det=0), **params)
+
+    build = Build(build)
+    pace = Pace(build, lambda hop: HopSet(), lambda hop: peaks)
+
+    def add(k, cycle, gap):
+        slot = Slot(k, build)
+        slot.gap = gap
+        return pace.add(slot, cycle)
+    return pace, add
+
+
 def run_case(folder, build, ramps, hops, change=None, extra=None, options=None):
     events = schedule(build, ramps, change) + list(extra or [])
     stimulus.write_case(folder, build, ramps, spacing=SP, tol=TOL, hops=hops, events=events,
@@ -472,6 +492,43 @@ def test_timeline():
     # A bank is read for 2N cycles after admission, so strobe 10 finds both busy
     causes = [timeline.slots[k].cause for k in range(11)]
     check(causes == [0] * 10 + [4], f"paced causes {causes}")
+
+    step("paced read-out: a group is freed only by the release of the sample that took it")
+    # Small build: read-out 2N + 1, chirp to beamformer 4N + K_CLUT - 1 = 1061, pass 103
+    pace, add = pace_feed("small", {})
+    admitted = [add(0, 100, False), add(1, 400, True), add(2, 700, False), add(3, 1000, False)]
+    # Chirp 2 takes the release of sample 0 (1268), the gap sample 1 frees nothing,
+    # so chirp 3 waits for the release of sample 2 (2434), not that of sample 1 (1371)
+    check(admitted == [102, None, 1268, 2434], f"small admissions {admitted}")
+    check([pace.release(m) for m in range(4)] == [1268, 1371, 2434, 3600],
+          f"small releases {[pace.release(m) for m in range(4)]}")
+
+    step("paced read-out: a gap sample releases the live ramp of its pair")
+    # Large build: read-out 2N + 1 = 1025, chirp to beamformer 2092, pass 599
+    pace, add = pace_feed("large", {})
+    admitted = [add(k, 100 + 1500 * k, k == 3) for k in range(6)]
+    # TX0 of sample 2 waits for the gap sample 1 (6989); TX1 still belongs to sample 0
+    check(admitted == [102, 1602, 4295, None, 6989, 8014], f"large admissions {admitted}")
+    check([pace.release(m) for m in range(2)] == [4295, 6989],
+          f"large releases {[pace.release(m) for m in range(2)]}")
+
+    step("paced read-out: the tracker's angle reads hold the last sample of a hop")
+    tracker = dict(track_en=1, guard=7, train=15, max_det=8)
+    for peaks, release in ((3, 46362), (0, 46348)):
+        pace, add = pace_feed("small", tracker, peaks)
+        for k in range(16):
+            add(k, 100 + 3000 * k, False)
+        # V = 46267, P = 46174, Q = P + B + GUARD + TRAIN + 21, G = max(V, Q) + 1
+        check(pace.release(15) == release, f"{peaks} peaks: release {pace.release(15)}")
+        admit = add(16, 46000, False)
+        check(admit == release, f"{peaks} peaks: hop 1 admitted at {admit}")
+        # Add the three cycles of the swap to the first sample of hop 1
+        check(pace.b[16] == admit + 1061 + 4, f"{peaks} peaks: b of hop 1 {pace.b[16]}")
+        check(pace.table_ready(0) == pace.features_done(0) + 18 + 16,
+              f"table ready {pace.table_ready(0)}")
+
+    # Check F(0), the last feature set of hop 0
+    check(pace.features_done(0) == 46267 + 334 + 256, f"features {pace.features_done(0)}")
 
 
 # Tracker
