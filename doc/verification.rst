@@ -492,22 +492,43 @@ DUT streamed.
    * - ``top-large-min-spacing``
      - 3
      - 206,113
-     - The large build at its minimum ramp spacing of 1,792 cycles: constant
-       chirp latency and no OVERRUN
+     - The large build at 1,792 cycles with ``TRACK_EN`` clear, below its
+       minimum spacing. Each TX0 chirp waits for the channel-vector release
+       of the sample before it, the backlog grows and four TX0 strobes find
+       both banks busy (hop 0 sample 11, hop 1 sample 7, hop 2 samples 3
+       and 15).
+     -
+   * - ``top-large-at-min-spacing``
+     - 6
+     - 563,708
+     - The large build at its minimum spacing of 2,761 cycles with
+       ``TRACK_EN`` set, ``MAX_DET`` 8, eight peaks kept in every hop and
+       all eight slots live from hop 1: constant chirp latency and no
+       OVERRUN. The model runs unpaced here, so every chirp is held to the
+       first chirp's latency.
+     -
+   * - ``top-large-below-min-spacing``
+     - 6
+     - 563,517
+     - The same case at 2,760 cycles. The TX0 chirp of sample 0 of hops 1
+       to 5 waits one cycle for the release that follows the tracker's angle
+       reads of the hop before.
      -
    * - ``top-small-overrun``
      - 8
      - 241,925
-     - A spacing of 1,000 cycles for hops 0 to 3, then 2,400. Chirps wait for
-       read-out until a strobe of hop 0 finds both banks busy (OVERRUN: sticky
-       bit, ERROR interrupt, a gap in its own slow-time sample). Every later
-       chirp and hop at 2,400 is clean.
+     - A spacing of 1,000 cycles for hops 0 to 3, then 2,400. Each chirp
+       waits for the release of the sample before it, until a strobe of hop
+       0 (sample 10) finds both banks busy. Hops 0 to 3 end with eight
+       OVERRUN gaps (sticky bit, ERROR interrupt, a gap in its own slow-time
+       sample) and are released late. Every chirp and hop at 2,400 is clean.
      -
    * - ``top-large-overrun``
      - 5
      - 446,377
-     - A spacing of 1,700 cycles in hop 2 and 2,800 around it, with one
-       OVERRUN in hop 2 and clean hops 3 and 4
+     - A spacing of 1,700 cycles in hop 2 and 2,800 around it, with two
+       OVERRUN gaps in hop 2 (TX0 of samples 5 and 11) and clean hops 3
+       and 4
      -
    * - ``top-small-late``
      - 6
@@ -524,19 +545,16 @@ DUT streamed.
        accepted early. Hop 2 is released 118 cycles late.
      -
 
-The overrun and late cases run the model paced (``doc/model.rst``), so it
-predicts the admission of every chirp to read-out, each OVERRUN and each
-release from the specification's timing rules below the minimum spacing, and
-the testbench checks each of them to the cycle. ``TRACK_EN`` is clear in
-these cases, because the model does not pace the tracker.
-``top-small-overrun`` fails on one ring sample (see the known issues).
+The overrun, late and below-minimum cases run the model paced
+(``doc/model.rst``), so it predicts the admission of every chirp to read-out,
+each OVERRUN and each release from the specification's timing rules below the
+minimum spacing, and the testbench checks each of them to the cycle. Every
+ring sample is expected from its own chirp's channel vectors.
 
-The minimum spacing case fails. The TX0 chirp of each slow-time sample waits
-in the RTL until the beamformer has released the previous sample, so the
-chirp latency stays constant only from a spacing of about 2,693 cycles in the
-large build. Probes with this case at 1,900, 2,000 and 2,400 cycles gave
-chirp latencies of 4,786 less the spacing on those chirps, and 1,792 cycles
-led to an overrun in hop 0 (see the known issues).
+The channel-vector term T_CV sets the large build's minimum spacing (Timing
+in ``doc/interface.rst``). The two cases around 2,761 cycles bracket it: at
+the minimum no chirp waits, and one cycle below it the first chirp of every
+hop does.
 
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
