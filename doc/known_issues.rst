@@ -68,15 +68,6 @@ other kind is not excused.
      - At its reset value (0x5000) the floor lies below the noise-only
        columns of the plant, so a sitting person's noise enters the swing
        history unless software raises ``FLOOR``. The tests set it.
-   * - ``test-top-large-min-spacing``
-     - Failing test
-     - The case runs at 1,792 cycles, the minimum ramp spacing of the large
-       build before the channel-vector term T_CV was added to it. The TX0
-       chirp of a slow-time sample waits for the release of the sample
-       before it, so the large build keeps a constant chirp latency only
-       from 2,761 cycles (Timing). At 1,792 the case lies below the minimum,
-       its chirp latency is not constant and a strobe of hop 0 finds no free
-       chirp bank (OVERRUN). The case needs the corrected minimum.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The
@@ -90,18 +81,6 @@ other kind is not excused.
        restart while the pipeline may still be busy.
        ``test-top-dr-enable-restart`` therefore gives the model the enable
        write at a later cycle that yields the same outputs.
-   * - ``test-top-small-overrun`` and ``test-top-large-overrun``
-     - Failing test
-     - Both cases run below the minimum spacing, and the paced read-out of
-       the model still frees a TX's channel-vector group by any release
-       after that TX's previous admission. The RTL frees a group only by the
-       release of the slow-time sample that took it (Timing, Below the
-       minimum spacing), so after an OVERRUN gap chirps are admitted later
-       than the model expects and their chirp, channel-vector, hop-power
-       and ring records differ (54 and 19 chirp records). The ownership
-       checker of ``brk_rsp`` reports no channel-vector write before a
-       read in either case. The model has to take the release rule from the
-       specification.
    * - Mutants M12 and M29
      - Weakness
      - Both are proved equivalent with SymbiYosys under an input rule (lane
