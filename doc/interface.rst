@@ -339,6 +339,14 @@ without error and changes nothing.
      - yes
      - 16
      - [7:0] most gap samples a valid column may hold
+   * - 0x138
+     - ``DETECT``
+     - RW
+     - yes
+     - 0x4304
+     - [7:0] MIN_RANGE, first range bin that CFAR may detect; [11:8] PEAK
+       (1 to 7), peak half-width in bins; [15:12] SECOND, second-angle
+       ratio in sixteenths (0 turns the second angle off)
    * - 0x200 + 4s
      - ``SLOT_CFG[s]``
      - RW
@@ -362,7 +370,7 @@ Field limits
 
 A value written outside a field's stated range is stored as the nearest legal
 value, and a read returns the stored value. This applies to REANCHOR, CLUTTER,
-MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, GUARD, TRAIN, SPAN and ANGLE (ANGLE is clamped
+MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, GUARD, TRAIN, PEAK, SPAN and ANGLE (ANGLE is clamped
 to -C/2 to C/2-1). RAMP_TOL must be below RAMP_SPACING / 2 minus N times the
 sample interval, and RAMP_SPACING must be at least the minimum spacing given
 under Timing. Outside these limits the block keeps running and keeps its
@@ -815,37 +823,59 @@ The tracker runs once per hop on the hop's summed power, off the decision
 path. It is skipped, and the non-manual slots keep their state, for a hop
 whose last slow-time sample is a gap.
 
-* CA-CFAR. For each range bin r, the training cells are the bins at distance
-  GUARD + 1 to GUARD + TRAIN on each side that exist. With n cells summing to
-  Z, bin r is detected when 16 n P(r) > SCALE Z and n > 0.
-* Peaks. A detected bin is a peak when P(r) > P(r - 1) and P(r) >= P(r + 1),
-  with a missing neighbour taken as 0. The MAX_DET largest peaks are kept,
-  the lower bin first on equal power.
-* Angle. For each peak the channel vector y(n, r) of the hop's last chirps is
-  read and D(a) = |sum over n of A(a, n) y(n, r)|^2 is formed exactly for
-  every angle bin a. The detection's angle is the a with the largest D(a),
-  the lowest a on equal values.
+* CA-CFAR, smallest of. For each range bin r, the leading cells are the bins
+  r - GUARD - TRAIN to r - GUARD - 1 and the lagging cells the bins
+  r + GUARD + 1 to r + GUARD + TRAIN, each counting only bins that exist
+  (0 to B - 1). Let n_lead and n_lag be the numbers of cells and Z_lead and
+  Z_lag their sums of P. Bin r is detected when r >= MIN_RANGE and at least
+  one side s with n_s > 0 has 16 n_s P(r) > SCALE Z_s. This compares P(r)
+  with the smaller of the two side means, so a second occupant on one side
+  does not mask the first. Bins below MIN_RANGE are never detected, but
+  their power still counts as training cells and as neighbours.
+* Peaks. A detected bin is a peak when P(r) > P(r - k) and
+  P(r) >= P(r + k) for every k from 1 to PEAK, with a missing bin taken as
+  0. The MAX_DET largest peaks are kept, the lower bin first on equal power.
+* Angles. For each kept peak at bin r the channel vector y(n, r) of the
+  hop's last chirps is read and D(a) = |sum over n of A(a, n) y(n, r)|^2 is
+  formed exactly for every angle bin a. The first angle a1 is the a with the
+  largest D(a), the lowest a on equal values. Angle bin a is a local maximum
+  when D(a) > D(a - 1) and D(a) >= D(a + 1), where the neighbours of the
+  end bins wrap around (the bin below -C/2 is C/2 - 1 and the bin above
+  C/2 - 1 is -C/2). The second angle a2 is the local maximum other than a1
+  with the largest D(a), the lowest a on equal values. It is kept when it
+  exists, SECOND is not 0 and 16 D(a2) >= SECOND D(a1).
+* Detections. Each kept peak gives the detection (r, a1), followed by
+  (r, a2) when a2 is kept. Detections are numbered in this order over the
+  peaks in their kept order, so there are at most 2 MAX_DET. Two occupants
+  in one range bin at different angles therefore give two detections.
 * Slots taking part are the tracked slots that are live or tentative.
   Detection d is in the gate of slot i when |r_d - r_i| <= range gate and
   |a_d - a_i| <= angle gate, with r_i = r0 + floor(L / 2) the slot's centre
-  bin. Its distance is |r_d - r_i| + |a_d - a_i|.
+  bin. Its distance is |r_d - r_i| + |a_d - a_i|. Gates are taken from the
+  slots' state before this run's update.
 * Association. Each slot in slot order picks the gated detection at the
-  smallest distance, the lower detection index on equal distances. A detection
-  picked by several slots goes to the nearest of them, the lower slot on
-  equal distances. A slot that gets no detection coasts.
+  smallest distance, the lower detection index on equal distances. A
+  detection picked by several slots goes to the nearest of them, the lower
+  slot on equal distances. A slot that picked a detection that went to
+  another slot is shadowed. A slot that picked nothing coasts.
 * Update. An assigned live slot that is not held moves to the detection: its
-  centre becomes r_d, its range start max(0, r_d - floor(L / 2)) and its angle
-  a_d, and its miss count is cleared. A held slot keeps its position and its
-  miss count, but still takes its detection. A coasting live slot that is
-  not held adds one to its miss count and dies when the count reaches DEATH.
+  centre becomes r_d, its range start max(0, r_d - floor(L / 2)) and its
+  angle a_d, and its miss count is cleared. A held slot keeps its position
+  and its miss count, but still takes its detection. A shadowed live slot
+  keeps its position and its miss count, because its occupant is taken to be
+  hidden in the other slot's detection. A coasting live slot that is not
+  held adds one to its miss count and dies when the count reaches DEATH.
 * Birth. An assigned tentative slot adds one to its hit count and becomes
-  live when the count reaches BIRTH. A coasting tentative slot is freed. Each
-  detection assigned to no slot claims the lowest free tracked slot as
-  tentative with a hit count of 1, in detection order, while free slots
-  remain. A slot freed by this run's update may be claimed in the same run.
-  With BIRTH = 1 the claimed slot is live at once, and a live slot that died
-  and was claimed again in one run gets a new generation. A tentative slot has span DEFAULT_SPAN and moves to its detection
-  like a live slot.
+  live when the count reaches BIRTH. A tentative slot that is not assigned
+  (shadowed or coasting) is freed. Each detection that is assigned to no slot
+  and lies in the gate of no slot taking part claims the lowest free tracked
+  slot as tentative with a hit count of 1, in detection order, while free
+  slots remain. A detection inside a gate never claims a slot, so the other
+  peaks of one occupant's body do not start tracks of their own. A slot freed
+  by this run's update may be claimed in the same run. With BIRTH = 1 the
+  claimed slot is live at once, and a live slot that died and was claimed
+  again in one run gets a new generation. A tentative slot has span
+  DEFAULT_SPAN and moves to its detection like a live slot.
 
 The association step for hop h waits for the event decisions of hop h, and
 the held flags are those after hop h's decisions. The tracker's result for hop
