@@ -34,6 +34,7 @@ localparam [11:0] REG_STILL        = 12'h128;
 localparam [11:0] REG_FALL         = 12'h12C;
 localparam [11:0] REG_STILL_HOPS   = 12'h130;
 localparam [11:0] REG_GAP_LIMIT    = 12'h134;
+localparam [11:0] REG_DETECT       = 12'h138;
 localparam [11:0] REG_SLOT_CFG0    = 12'h200;
 localparam [11:0] REG_SLOT_STATE0  = 12'h300;
 
@@ -124,6 +125,9 @@ localparam HC_SWING_LSB     = 157;
 localparam HC_CAND_TO_LSB   = 164;
 localparam HC_STILL_N_LSB   = 176;
 localparam HC_GAP_LIM_LSB   = 188;
+localparam HC_MIN_RANGE_LSB = 196;
+localparam HC_PEAK_LSB      = 204;
+localparam HC_SECOND_LSB    = 208;
 localparam HC_SLOT_LSB      = `BRK_HOP_CFG_COMMON_W;
 
 // Per-slot manual configuration inside the per-hop set

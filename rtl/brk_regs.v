@@ -73,6 +73,7 @@ module brk_regs #(
   localparam [WORD_W-1:0] W_FALL = REG_FALL[11:2];
   localparam [WORD_W-1:0] W_STILL_HOPS = REG_STILL_HOPS[11:2];
   localparam [WORD_W-1:0] W_GAP_LIMIT = REG_GAP_LIMIT[11:2];
+  localparam [WORD_W-1:0] W_DETECT = REG_DETECT[11:2];
   localparam [WORD_W-1:0] W_SLOT_CFG0 = REG_SLOT_CFG0[11:2];
   localparam [WORD_W-1:0] W_SLOT_STATE0 = REG_SLOT_STATE0[11:2];
 
@@ -87,6 +88,9 @@ module brk_regs #(
   localparam [31:0] ANGLE_HIGH = NUM_CH / 2 - 1;
   localparam signed [3:0] ANGLE_MIN = $signed(ANGLE_LOW[3:0]);
   localparam signed [3:0] ANGLE_MAX = $signed(ANGLE_HIGH[3:0]);
+  localparam [7:0] DETECT_MIN_RANGE_RESET = 8'd4;
+  localparam [3:0] DETECT_PEAK_RESET = 4'd3;
+  localparam [3:0] DETECT_SECOND_RESET = 4'd4;
 
   function [CHIRP_CFG_W-1:0] chirp_reset;
     input [CC_SPACING_W-1:0] spacing;
@@ -126,6 +130,9 @@ module brk_regs #(
       hop_reset[HC_CAND_TO_LSB+:12]   = 12'd625;
       hop_reset[HC_STILL_N_LSB+:12]   = 12'd3125;
       hop_reset[HC_GAP_LIM_LSB+:8]    = 8'd16;
+      hop_reset[HC_MIN_RANGE_LSB+:8]  = DETECT_MIN_RANGE_RESET;
+      hop_reset[HC_PEAK_LSB+:4]       = DETECT_PEAK_RESET;
+      hop_reset[HC_SECOND_LSB+:4]     = DETECT_SECOND_RESET;
       for (slot = 0; slot < slots; slot = slot + 1) begin
         hop_reset[HC_SLOT_LSB+SLOT_CFG_W*slot+SC_SPAN_LSB+:4] = 4'd4;
       end
@@ -325,6 +332,14 @@ module brk_regs #(
       end
       W_STILL_HOPS: read_value = {20'd0, shadow_hc_reg[HC_STILL_N_LSB+:12]};
       W_GAP_LIMIT: read_value = {24'd0, shadow_hc_reg[HC_GAP_LIM_LSB+:8]};
+      W_DETECT: begin
+        read_value = {
+          16'd0,
+          shadow_hc_reg[HC_SECOND_LSB+:4],
+          shadow_hc_reg[HC_PEAK_LSB+:4],
+          shadow_hc_reg[HC_MIN_RANGE_LSB+:8]
+        };
+      end
       default: mapped = 1'b0;
     endcase
     if (word >= W_ERR_COUNT0 && word < W_ERR_COUNT_END) begin
@@ -419,6 +434,11 @@ module brk_regs #(
         end
         W_STILL_HOPS:   shadow_hc_reg[HC_STILL_N_LSB+:12] <= wdata[11:0];
         W_GAP_LIMIT:    shadow_hc_reg[HC_GAP_LIM_LSB+:8] <= wdata[7:0];
+        W_DETECT: begin
+          shadow_hc_reg[HC_MIN_RANGE_LSB+:8] <= wdata[7:0];
+          shadow_hc_reg[HC_PEAK_LSB+:4]      <= clamp(wdata[11:8], 4'd1, 4'd7);
+          shadow_hc_reg[HC_SECOND_LSB+:4]    <= wdata[15:12];
+        end
         default: begin
           if (word >= W_SLOT_CFG0 && word < W_SLOT_CFG_END) begin
             shadow_hc_reg[HC_SLOT_LSB+SLOT_CFG_W*slot_index+:SLOT_CFG_W] <= {

@@ -57,7 +57,7 @@ module brk_rsp #(
   // Stop elaboration if a hand-off width no longer ends at its last field
   localparam WIDTHS_MATCH = (DESC_W == DESC_SAMPLE_GAP + 1) &&
       (CHIRP_CFG_W == CC_ALPHA_LSB + 4) &&
-      (HC_SLOT_LSB == HC_GAP_LIM_LSB + 8) &&
+      (HC_SLOT_LSB == HC_SECOND_LSB + 4) &&
       (SLOT_CFG_W == SC_ANGLE_LSB + 4) &&
       (TT_W == TT_ANGLE_LSB + 4) &&
       (SLOT_INFO_W == SI_MAX_LSB + RING_W) &&

@@ -17,7 +17,7 @@
 // Record widths, checked against their last field in brk_rsp
 `define BRK_DESC_W 52
 `define BRK_CHIRP_CFG_W 44
-`define BRK_HOP_CFG_COMMON_W 196
+`define BRK_HOP_CFG_COMMON_W 212
 `define BRK_SLOT_CFG_W 17
 `define BRK_TT_W 26
 `define BRK_SLOT_INFO_W 58

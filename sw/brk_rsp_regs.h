@@ -39,6 +39,7 @@
 #define BRK_REG_FALL                0x12Cu
 #define BRK_REG_STILL_HOPS          0x130u
 #define BRK_REG_GAP_LIMIT           0x134u
+#define BRK_REG_DETECT              0x138u
 #define BRK_REG_SLOT_CFG(s)         (0x200u + 4u * (s))
 #define BRK_REG_SLOT_STATE(s)       (0x300u + 4u * (s))
 
@@ -69,6 +70,7 @@
 #define BRK_FALL_RESET              0x02710014u
 #define BRK_STILL_HOPS_RESET        3125u
 #define BRK_GAP_LIMIT_RESET         16u
+#define BRK_DETECT_RESET            0x00004304u
 #define BRK_SLOT_CFG_RESET          0x00040000u
 #define BRK_SLOT_STATE_RESET        0x00000000u
 
@@ -186,6 +188,16 @@
 #define BRK_FALL_CAND_TIMEOUT_MASK  0x0FFF0000u
 #define BRK_STILL_HOPS_MASK         0x00000FFFu
 #define BRK_GAP_LIMIT_MASK          0x000000FFu
+
+/* DETECT */
+#define BRK_DETECT_MIN_RANGE_SHIFT  0
+#define BRK_DETECT_MIN_RANGE_MASK   0x000000FFu
+#define BRK_DETECT_PEAK_SHIFT       8
+#define BRK_DETECT_PEAK_MASK        0x00000F00u
+#define BRK_DETECT_PEAK_MIN         1u
+#define BRK_DETECT_PEAK_MAX         7u
+#define BRK_DETECT_SECOND_SHIFT     12
+#define BRK_DETECT_SECOND_MASK      0x0000F000u
 
 /* SLOT_CFG */
 #define BRK_SLOT_CFG_MANUAL         0x00000001u

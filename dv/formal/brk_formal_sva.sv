@@ -102,7 +102,7 @@ bind brk_event brk_event_formal_sva #(
 // Check the register file response, W1C bits and the active set
 module brk_regs_formal_sva #(
     parameter NUM_SLOTS = 8,
-    parameter HOP_CFG_W = 196 + 17 * NUM_SLOTS
+    parameter HOP_CFG_W = 212 + 17 * NUM_SLOTS
 ) (
     input wire                 clk,
     input wire                 rst_n,

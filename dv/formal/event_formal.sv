@@ -11,7 +11,7 @@ module event_formal #(
     input wire                        hop_evt_valid,
     input wire                        hop_evt_start,
     input wire [                31:0] hop_evt_hop,
-    input wire [196+17*NUM_SLOTS-1:0] hop_evt_cfg,
+    input wire [212+17*NUM_SLOTS-1:0] hop_evt_cfg,
     input wire                        feat_valid,
     input wire [               179:0] feat_data,
     input wire                        tready

@@ -292,7 +292,7 @@ module tb_regs #(
         'h03C,
         'h070,
         'h0FC,
-        'h138,
+        'h13C,
         'h1FC,
         'h200 + 4 * NUM_SLOTS,
         'h2FC,
