@@ -91,6 +91,7 @@ module brk_track #(
   wire                               core_scan_done;
   wire                               core_assoc_start;
   wire                               core_assoc_done;
+  wire [              NUM_SLOTS-1:0] core_picked;
   wire [              NUM_SLOTS-1:0] core_assigned;
   wire [              NUM_SLOTS-1:0] core_claimed;
   wire [      NUM_SLOTS*RANGE_W-1:0] core_det_range;
@@ -196,6 +197,8 @@ module brk_track #(
   wire [    7:0] det_found;
   wire [8*8-1:0] det_bin;
   wire [8*4-1:0] peak_angle;
+  wire [    7:0] second_found;
+  wire [8*4-1:0] second_angle;
   wire           cfar_done;
   wire           cfar_busy;
   wire           angle_busy;
@@ -223,6 +226,8 @@ module brk_track #(
       .guard     (cfg_reg[HC_GUARD_LSB+:4]),
       .train     (cfg_reg[HC_TRAIN_LSB+:4]),
       .scale     (cfg_reg[HC_SCALE_LSB+:8]),
+      .min_range (cfg_reg[HC_MIN_RANGE_LSB+:8]),
+      .peak_width(cfg_reg[HC_PEAK_LSB+:4]),
       .hp_rd_en  (hp_rd_en),
       .hp_rd_bank(hp_rd_bank),
       .hp_rd_addr(hp_rd_addr),
@@ -248,19 +253,38 @@ module brk_track #(
       .NUM_CH(NUM_CH),
       .BIN_W (BIN_W)
   ) u_angle (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (angle_start),
-      .det_valid   (det_found & det_mask),
-      .det_bin     (det_bin),
-      .cv_rd_en    (trk_cv_rd_en),
-      .cv_rd_addr  (trk_cv_rd_addr),
-      .cv_rd_data  (cv_rd_data),
-      .vectors_read(core_vectors_read),
-      .done        (core_scan_done),
-      .det_angle   (peak_angle),
-      .busy        (angle_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (angle_start),
+      .second          (cfg_reg[HC_SECOND_LSB+:4]),
+      .det_valid       (det_found & det_mask),
+      .det_bin         (det_bin),
+      .cv_rd_en        (trk_cv_rd_en),
+      .cv_rd_addr      (trk_cv_rd_addr),
+      .cv_rd_data      (cv_rd_data),
+      .vectors_read    (core_vectors_read),
+      .done            (core_scan_done),
+      .det_angle       (peak_angle),
+      .det_second_valid(second_found),
+      .det_second_angle(second_angle),
+      .busy            (angle_busy)
   );
+
+  // Detections: each kept peak's first angle, then its second angle if kept
+  wire [    15:0] pair_valid;
+  wire [16*8-1:0] pair_bin;
+  wire [16*4-1:0] pair_angle;
+
+  generate
+    for (det = 0; det < 8; det = det + 1) begin : g_pair
+      wire kept = det_found[det] & det_mask[det];
+
+      assign pair_valid[2*det] = kept;
+      assign pair_valid[2*det+1] = kept & second_found[det];
+      assign pair_bin[2*det*8+:16] = {2{det_bin[det*8+:8]}};
+      assign pair_angle[2*det*4+:8] = {second_angle[det*4+:4], peak_angle[det*4+:4]};
+    end
+  endgenerate
 
   // Association with the tracked slots
   wire [   NUM_SLOTS-1:0] slot_active;
@@ -275,9 +299,9 @@ module brk_track #(
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (core_assoc_start),
-      .det_valid     (det_found & det_mask),
-      .det_bin       (det_bin),
-      .det_angle     (peak_angle),
+      .det_valid     (pair_valid),
+      .det_bin       (pair_bin),
+      .det_angle     (pair_angle),
       .slot_active   (slot_active),
       .slot_free     (slot_free),
       .slot_expiring (slot_expiring),
@@ -286,6 +310,7 @@ module brk_track #(
       .gate_range    (cfg_reg[HC_GATE_R_LSB+:8]),
       .gate_angle    (cfg_reg[HC_GATE_A_LSB+:4]),
       .done          (core_assoc_done),
+      .picked        (core_picked),
       .assigned      (core_assigned),
       .claimed       (core_claimed),
       .slot_det_bin  (core_det_range),
@@ -327,6 +352,7 @@ module brk_track #(
 
       // Tracker update
       wire held = slot_held[slot];
+      wire picked = core_picked[slot];
       wire assigned = core_assigned[slot];
       wire claimed = core_claimed[slot];
       wire [RANGE_W-1:0] det_range = core_det_range[slot*RANGE_W+:RANGE_W];
@@ -363,7 +389,7 @@ module brk_track #(
               range_next  = moved_start;
               angle_next  = assigned_angle;
               misses_next = {COUNT_W{1'b0}};
-            end else if (~assigned & ~held) begin
+            end else if (~picked & ~held) begin
               misses_next = misses_plus;
               if (misses_plus >= death_count) state_next = TS_FREE;
             end
@@ -467,7 +493,7 @@ module brk_track #(
       assign slot_active[slot] = ~manual & (state_reg != TS_FREE);
       assign slot_free[slot] = ~manual & (state_reg == TS_FREE);
       assign slot_expiring[slot] = ~manual & ((state_reg == TS_TENTATIVE) |
-          ((state_reg == TS_LIVE) & ~held & (misses_plus >= death_count)));
+          ((state_reg == TS_LIVE) & ~held & ~picked & (misses_plus >= death_count)));
       assign slot_centre[slot*9+:9] = centre;
       assign slot_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W] = angle_reg;
     end

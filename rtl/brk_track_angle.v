@@ -9,6 +9,7 @@ module brk_track_angle #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            start,
+    input  wire [                     3:0] second,
     input  wire [                     7:0] det_valid,
     input  wire [                 8*8-1:0] det_bin,
     output wire                            cv_rd_en,
@@ -17,6 +18,8 @@ module brk_track_angle #(
     output wire                            vectors_read,
     output wire                            done,
     output wire [                 8*4-1:0] det_angle,
+    output wire [                     7:0] det_second_valid,
+    output wire [                 8*4-1:0] det_second_angle,
     output wire                            busy
 );
 
@@ -425,25 +428,240 @@ module brk_track_angle #(
   end
 
   // Angle code a = index - C/2, as a signed field
-  reg  [8*FIELD_ANGLE_W-1:0] angle_reg;
-  reg                        done_reg;
-  wire [           CH_W-1:0] code = chosen ^ ANGLE_FLIP;
+  reg [8*FIELD_ANGLE_W-1:0] angle_reg;
+  wire [CH_W-1:0] code = chosen ^ ANGLE_FLIP;
+  wire cmp_last_angle = cmp_valid_reg & (cmp_tag_reg[CH_W-1:0] == LAST_CH);
+  wire [DET_W-1:0] cmp_det = cmp_tag_reg[CH_W+:DET_W];
 
   always @(posedge clk) begin
-    if (cmp_valid_reg & (cmp_tag_reg[CH_W-1:0] == LAST_CH))
-      angle_reg[cmp_tag_reg[CH_W+:DET_W]*FIELD_ANGLE_W+:FIELD_ANGLE_W] <= {
+    if (cmp_last_angle)
+      angle_reg[cmp_det*FIELD_ANGLE_W+:FIELD_ANGLE_W] <= {
         {(FIELD_ANGLE_W - CH_W) {code[CH_W-1]}}, code
+      };
+  end
+
+  // Beam powers of the last two detections, by detection parity
+  reg [2*NUM_CH*POWER_W-1:0] power_buf_reg;
+
+  always @(posedge clk) begin
+    if (cmp_valid_reg)
+      power_buf_reg[{cmp_det[0], cmp_tag_reg[CH_W-1:0]}*POWER_W+:POWER_W] <= cmp_power_reg;
+  end
+
+  // Second pass over a finished detection, two cycles an angle: compare, then
+  // keep the strongest local maximum other than the first angle
+  reg                pass_active_reg;
+  reg                pass_update_reg;
+  reg  [   CH_W-1:0] pass_index_reg;
+  reg                pass_bank_reg;
+  reg  [  DET_W-1:0] pass_det_reg;
+  reg                pass_last_reg;
+  reg  [   CH_W-1:0] pass_first_reg;
+  reg  [POWER_W-1:0] pass_first_power_reg;
+  reg                best2_valid_reg;
+  reg  [   CH_W-1:0] best2_angle_reg;
+  reg  [POWER_W-1:0] best2_power_reg;
+  wire               pass_end = pass_update_reg & (pass_index_reg == LAST_CH);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_active_reg <= 1'b0;
+      pass_update_reg <= 1'b0;
+    end else begin
+      if (cmp_last_angle) pass_active_reg <= 1'b1;
+      else if (pass_end) pass_active_reg <= 1'b0;
+      pass_update_reg <= pass_active_reg & ~pass_update_reg & ~cmp_last_angle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmp_last_angle) begin
+      pass_index_reg       <= {CH_W{1'b0}};
+      pass_bank_reg        <= cmp_det[0];
+      pass_det_reg         <= cmp_det;
+      pass_last_reg        <= cmp_tag_reg[TAG_W-3];
+      pass_first_reg       <= chosen;
+      pass_first_power_reg <= take ? cmp_power_reg : best_power_reg;
+    end else if (pass_update_reg) begin
+      pass_index_reg <= pass_index_reg + 1'b1;
+    end
+  end
+
+  wire [CH_W-1:0] below_index = pass_index_reg - 1'b1;
+  wire [CH_W-1:0] above_index = pass_index_reg + 1'b1;
+  wire [POWER_W-1:0] pass_power = power_buf_reg[{pass_bank_reg, pass_index_reg}*POWER_W+:POWER_W];
+  wire [POWER_W-1:0] below_power = power_buf_reg[{pass_bank_reg, below_index}*POWER_W+:POWER_W];
+  wire [POWER_W-1:0] above_power = power_buf_reg[{pass_bank_reg, above_index}*POWER_W+:POWER_W];
+
+  reg [CHUNKS-1:0] over_below_reg;
+  reg [CHUNKS-1:1] same_below_reg;
+  reg [CHUNKS-1:0] over_above_reg;
+  reg [CHUNKS-1:0] same_above_reg;
+  reg [CHUNKS-1:0] over_best2_reg;
+  reg [CHUNKS-1:1] same_best2_reg;
+
+  generate
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_pass_chunk
+      always @(posedge clk) begin
+        over_below_reg[chunk] <= pass_power[chunk*24+:24] > below_power[chunk*24+:24];
+        over_above_reg[chunk] <= pass_power[chunk*24+:24] > above_power[chunk*24+:24];
+        same_above_reg[chunk] <= pass_power[chunk*24+:24] == above_power[chunk*24+:24];
+        over_best2_reg[chunk] <= pass_power[chunk*24+:24] > best2_power_reg[chunk*24+:24];
+      end
+
+      if (chunk > 0) begin : g_same
+        always @(posedge clk) begin
+          same_below_reg[chunk] <= pass_power[chunk*24+:24] == below_power[chunk*24+:24];
+          same_best2_reg[chunk] <= pass_power[chunk*24+:24] == best2_power_reg[chunk*24+:24];
+        end
+      end
+    end
+  endgenerate
+
+  function greater_of;
+    input [CHUNKS-1:0] over;
+    input [CHUNKS-1:1] same;
+    begin
+      greater_of = over[3] | (same[3] & over[2]) | (same[3] & same[2] & over[1]) |
+          (same[3] & same[2] & same[1] & over[0]);
+    end
+  endfunction
+
+  reg [POWER_W-1:0] pass_power_reg;
+
+  always @(posedge clk) begin
+    pass_power_reg <= pass_power;
+  end
+
+  wire above_over = greater_of(over_above_reg, same_above_reg[CHUNKS-1:1]);
+  wire local_max = greater_of(over_below_reg, same_below_reg) & (above_over | (&same_above_reg));
+  wire candidate = local_max & (pass_index_reg != pass_first_reg);
+  wire stronger = ~best2_valid_reg | greater_of(over_best2_reg, same_best2_reg);
+
+  always @(posedge clk) begin
+    if (cmp_last_angle) begin
+      best2_valid_reg <= 1'b0;
+      best2_power_reg <= {POWER_W{1'b0}};
+    end else if (pass_update_reg & candidate & stronger) begin
+      best2_valid_reg <= 1'b1;
+      best2_angle_reg <= pass_index_reg;
+      best2_power_reg <= pass_power_reg;
+    end
+  end
+
+  // Keep the second angle when 16 D(a2) >= SECOND D(a1): SECOND D(a1) from
+  // four 24-bit pieces, summed and compared with pipelined adders
+  localparam RATIO_W = POWER_W + 4;
+  localparam PIECE_W = 28;
+  localparam RATIO_ADD_LAT = (RATIO_W + 23) / 24;
+  localparam RATIO_LAT = 1 + 2 * RATIO_ADD_LAT;
+  localparam RATIO_TAG_W = 1 + 1 + DET_W + CH_W;
+
+  reg [4*PIECE_W-1:0] ratio_piece_reg;
+  reg [POWER_W-1:0] ratio_second_reg;
+  reg ratio_start_reg;
+  reg [RATIO_TAG_W-1:0] ratio_tag_reg;
+  reg [POWER_W-1:0] second_delay_reg[0:RATIO_ADD_LAT-1];
+  reg [RATIO_TAG_W-1:0] ratio_tag_line_reg[0:RATIO_LAT-1];
+  reg [RATIO_LAT-1:0] ratio_valid_reg;
+  wire last_update = pass_update_reg & (pass_index_reg == LAST_CH);
+  wire final_valid = best2_valid_reg | (candidate & stronger);
+  wire [CH_W-1:0] final_angle = (candidate & stronger) ? pass_index_reg : best2_angle_reg;
+  wire [POWER_W-1:0] final_power = (candidate & stronger) ? pass_power_reg : best2_power_reg;
+  integer piece;
+
+  always @(posedge clk) begin
+    for (piece = 0; piece < 4; piece = piece + 1) begin
+      ratio_piece_reg[piece*PIECE_W+:PIECE_W] <= {24'd0, second} *
+          {4'd0, pass_first_power_reg[piece*24+:24]};
+    end
+    ratio_second_reg <= final_power;
+    ratio_tag_reg <= {pass_last_reg, final_valid, pass_det_reg, final_angle};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) ratio_start_reg <= 1'b0;
+    else ratio_start_reg <= last_update;
+  end
+
+  wire [RATIO_W-1:0] piece_even = {
+    24'd0, ratio_piece_reg[2*PIECE_W+:PIECE_W], 20'd0, ratio_piece_reg[0+:PIECE_W]
+  };
+  wire [RATIO_W-1:0] piece_odd = {
+    ratio_piece_reg[3*PIECE_W+:PIECE_W], 20'd0, ratio_piece_reg[PIECE_W+:PIECE_W], 24'd0
+  };
+  wire [RATIO_W:0] scaled_first;
+  wire [RATIO_W:0] ratio_compare;
+
+  brk_track_add #(
+      .WIDTH(RATIO_W),
+      .CHUNK(24)
+  ) u_scaled_first (
+      .clk     (clk),
+      .a       (piece_even),
+      .b       (piece_odd),
+      .carry_in(1'b0),
+      .sum     (scaled_first)
+  );
+
+  always @(posedge clk) begin
+    second_delay_reg[0] <= ratio_second_reg;
+    for (index = 1; index < RATIO_ADD_LAT; index = index + 1)
+    second_delay_reg[index] <= second_delay_reg[index-1];
+  end
+
+  brk_track_add #(
+      .WIDTH(RATIO_W),
+      .CHUNK(24)
+  ) u_ratio_compare (
+      .clk     (clk),
+      .a       ({second_delay_reg[RATIO_ADD_LAT-1], 4'd0}),
+      .b       (~scaled_first[RATIO_W-1:0]),
+      .carry_in(1'b1),
+      .sum     (ratio_compare)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) ratio_valid_reg <= {RATIO_LAT{1'b0}};
+    else ratio_valid_reg <= {ratio_valid_reg[RATIO_LAT-2:0], ratio_start_reg};
+    ratio_tag_line_reg[0] <= ratio_tag_reg;
+    for (index = 1; index < RATIO_LAT; index = index + 1)
+    ratio_tag_line_reg[index] <= ratio_tag_line_reg[index-1];
+  end
+
+  // Second angle of each detection
+  wire ratio_done = ratio_valid_reg[RATIO_LAT-2];
+  wire [RATIO_TAG_W-1:0] ratio_tag = ratio_tag_line_reg[RATIO_LAT-2];
+  wire [DET_W-1:0] ratio_det = ratio_tag[CH_W+:DET_W];
+  wire [CH_W-1:0] second_code = ratio_tag[CH_W-1:0] ^ ANGLE_FLIP;
+  reg [7:0] second_valid_reg;
+  reg [8*FIELD_ANGLE_W-1:0] second_angle_reg;
+  reg done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      second_valid_reg <= 8'd0;
+    end else if (ratio_done) begin
+      second_valid_reg[ratio_det] <= ratio_tag[CH_W+DET_W] & (second != 4'd0) &
+          ratio_compare[RATIO_W];
+    end
+    if (ratio_done)
+      second_angle_reg[ratio_det*FIELD_ANGLE_W+:FIELD_ANGLE_W] <= {
+        {(FIELD_ANGLE_W - CH_W) {second_code[CH_W-1]}}, second_code
       };
   end
 
   always @(posedge clk) begin
     if (!rst_n) done_reg <= 1'b0;
-    else done_reg <= (cmp_valid_reg & cmp_tag_reg[TAG_W-3]) | none;
+    else done_reg <= (ratio_done & ratio_tag[RATIO_TAG_W-1]) | none;
   end
 
   assign done = done_reg;
   assign det_angle = angle_reg;
+  assign det_second_valid = second_valid_reg;
+  assign det_second_angle = second_angle_reg;
   assign busy      = reading_reg | (|return_valid_reg) | computing_reg | mul_valid_reg |
-      part_valid_reg | prod_valid_reg | (|acc_done_reg) | (|power_valid_reg) | cmp_valid_reg | done_reg;
+      part_valid_reg | prod_valid_reg | (|acc_done_reg) | (|power_valid_reg) | cmp_valid_reg |
+      pass_active_reg | pass_update_reg | ratio_start_reg | (|ratio_valid_reg) | done_reg;
 
 endmodule

@@ -6,9 +6,9 @@ module brk_track_assoc #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   start,
-    input  wire [            7:0] det_valid,
-    input  wire [        8*8-1:0] det_bin,
-    input  wire [        8*4-1:0] det_angle,
+    input  wire [           15:0] det_valid,
+    input  wire [       16*8-1:0] det_bin,
+    input  wire [       16*4-1:0] det_angle,
     input  wire [  NUM_SLOTS-1:0] slot_active,
     input  wire [  NUM_SLOTS-1:0] slot_free,
     input  wire [  NUM_SLOTS-1:0] slot_expiring,
@@ -17,6 +17,7 @@ module brk_track_assoc #(
     input  wire [            7:0] gate_range,
     input  wire [            3:0] gate_angle,
     output wire                   done,
+    output wire [  NUM_SLOTS-1:0] picked,
     output wire [  NUM_SLOTS-1:0] assigned,
     output wire [  NUM_SLOTS-1:0] claimed,
     output wire [NUM_SLOTS*8-1:0] slot_det_bin,
@@ -24,8 +25,8 @@ module brk_track_assoc #(
     output wire                   busy
 );
 
-  localparam MAX_DET = 8;
-  localparam DET_W = 3;
+  localparam MAX_DET = 16;
+  localparam DET_W = 4;
   localparam SLOT_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam DIST_W = 10;
   localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
@@ -93,6 +94,17 @@ module brk_track_assoc #(
     end
   end
 
+  // Detections inside any slot's gate never claim a slot
+  reg [MAX_DET-1:0] gated_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      gated_reg <= {MAX_DET{1'b0}};
+    end else if (pair_valid_reg & pair_gate_reg) begin
+      gated_reg[pair_det_reg] <= 1'b1;
+    end
+  end
+
   // Shared detections go to the nearest slot, the lower slot on ties
   reg [MAX_DET-1:0] owner_valid_reg;
   reg [MAX_DET*SLOT_W-1:0] owner_slot_reg;
@@ -122,7 +134,7 @@ module brk_track_assoc #(
   reg [NUM_SLOTS*DET_W-1:0] claim_det_reg;
   wire [NUM_SLOTS-1:0] lowest_free = free_reg & ~(free_reg - 1'b1);
   wire                 claiming = (phase_reg == AS_BIRTH) & det_valid[det_reg] &
-      ~owner_valid_reg[det_reg] & (free_reg != {NUM_SLOTS{1'b0}});
+      ~owner_valid_reg[det_reg] & ~gated_reg[det_reg] & (free_reg != {NUM_SLOTS{1'b0}});
 
   always @(posedge clk) begin
     if (start) begin
@@ -207,7 +219,8 @@ module brk_track_assoc #(
     end
   endgenerate
 
-  assign done = done_reg;
-  assign busy = (phase_reg != AS_IDLE) | pair_valid_reg | done_reg;
+  assign picked = pick_valid_reg;
+  assign done   = done_reg;
+  assign busy   = (phase_reg != AS_IDLE) | pair_valid_reg | done_reg;
 
 endmodule

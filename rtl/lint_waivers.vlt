@@ -30,6 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_add.v" -match "*'b_*'*"
 // Carry-outs that the value ranges keep at zero: |Re|, |Im| < 2^44 and D < 2^89
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_square.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_angle.v" -match "*'beam_*'*"
+// SECOND D(a1) lies below 2^100, so the carry-out of its sum is zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_angle.v" -match "*'scaled_first'*"
 // After the shift by sh the total and every bin lie in 17 bits, so the upper
 // bits of the shifter are zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'total_shifted'*"

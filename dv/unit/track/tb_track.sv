@@ -16,7 +16,7 @@ module tb_track #(
   localparam S = NUM_SLOTS;
   localparam BIN_W = $clog2(N) - 1;
   localparam CV_AW = $clog2(2 * NUM_TX * N);
-  localparam CFG_W = 196 + 17 * S;
+  localparam CFG_W = 212 + 17 * S;
   localparam CV_TAG_W = `BRK_CV_TAG_W;
   localparam int CYCLE_BUDGET = 300000;
 
@@ -31,7 +31,10 @@ module tb_track #(
   localparam HC_BIRTH_LSB = 33;
   localparam HC_DEATH_LSB = 37;
   localparam HC_SPAN_LSB = 41;
-  localparam HC_SLOT_LSB = 196;
+  localparam HC_MIN_RANGE_LSB = 196;
+  localparam HC_PEAK_LSB = 204;
+  localparam HC_SECOND_LSB = 208;
+  localparam HC_SLOT_LSB = 212;
   localparam SC_MANUAL = 0;
   localparam SC_RANGE_LSB = 1;
   localparam SC_SPAN_LSB = 9;
@@ -279,6 +282,10 @@ module tb_track #(
   int held_moves = 0;
   int tie_angles = 0;
   int equal_peaks = 0;
+  int second_angles = 0;
+  int shadowed_seen = 0;
+  int gated_births = 0;
+  int below_min_range = 0;
 
   function automatic int round_away(input real value);
     return (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
@@ -306,36 +313,69 @@ module tb_track #(
     int angle;
   } det_t;
 
+  function automatic wide_t beam_power(input int bin, input int a);
+    longint re, im;
+    wide_t d;
+    re = 0;
+    im = 0;
+    for (int n = 0; n < C; n++) begin
+      logic [47:0] y;
+      y = vector_mem[n*B+bin];
+      re += steer_re[a][n] * sext(y[23:0]) - steer_im[a][n] * sext(y[47:24]);
+      im += steer_re[a][n] * sext(y[47:24]) + steer_im[a][n] * sext(y[23:0]);
+    end
+    d = wide_t'(re * re) + wide_t'(im * im);
+    if (re > 64'sd3037000499 || re < -64'sd3037000499 || im > 64'sd3037000499 ||
+        im < -64'sd3037000499) begin
+      d = square_wide(re) + square_wide(im);
+    end
+    return d;
+  endfunction
+
   function automatic void model_detect(input logic [CFG_W-1:0] cfg, input int bank,
                                        output det_t dets[$]);
-    int guard, train, scale, max_det;
+    int guard, train, scale, max_det, min_range, peak_width, second;
     wide_t power[B];
     det_t  peaks[$];
-    guard   = cfg_field(cfg, HC_GUARD_LSB, 4);
-    train   = cfg_field(cfg, HC_TRAIN_LSB, 4);
-    scale   = cfg_field(cfg, HC_SCALE_LSB, 8);
-    max_det = cfg_field(cfg, HC_MAX_DET_LSB, 4);
+    guard      = cfg_field(cfg, HC_GUARD_LSB, 4);
+    train      = cfg_field(cfg, HC_TRAIN_LSB, 4);
+    scale      = cfg_field(cfg, HC_SCALE_LSB, 8);
+    max_det    = cfg_field(cfg, HC_MAX_DET_LSB, 4);
+    min_range  = cfg_field(cfg, HC_MIN_RANGE_LSB, 8);
+    peak_width = cfg_field(cfg, HC_PEAK_LSB, 4);
+    second     = cfg_field(cfg, HC_SECOND_LSB, 4);
     for (int r = 0; r < B; r++) power[r] = wide_t'(power_mem[bank][r]);
     dets.delete();
-    // CA-CFAR and local peaks
+    // Smallest-of CA-CFAR and peaks over the peak width
     for (int r = 0; r < B; r++) begin
-      wide_t z, left, right;
-      int n;
-      z = 0;
-      n = 0;
+      wide_t z_lead, z_lag;
+      int n_lead, n_lag;
+      bit detected, shape;
+      z_lead = 0;
+      z_lag  = 0;
+      n_lead = 0;
+      n_lag  = 0;
       for (int k = guard + 1; k <= guard + train; k++) begin
         if (r - k >= 0) begin
-          z += power[r-k];
-          n++;
+          z_lead += power[r-k];
+          n_lead++;
         end
         if (r + k < B) begin
-          z += power[r+k];
-          n++;
+          z_lag += power[r+k];
+          n_lag++;
         end
       end
-      left  = (r > 0) ? power[r-1] : 0;
-      right = (r < B - 1) ? power[r+1] : 0;
-      if (n > 0 && 16 * n * power[r] > scale * z && power[r] > left && power[r] >= right) begin
+      detected = (n_lead > 0 && 16 * n_lead * power[r] > scale * z_lead) ||
+          (n_lag > 0 && 16 * n_lag * power[r] > scale * z_lag);
+      shape = 1'b1;
+      for (int k = 1; k <= peak_width; k++) begin
+        wide_t below, above;
+        below = (r - k >= 0) ? power[r-k] : 0;
+        above = (r + k < B) ? power[r+k] : 0;
+        if (!(power[r] > below && power[r] >= above)) shape = 1'b0;
+      end
+      if (detected && shape && r < min_range) below_min_range++;
+      if (detected && shape && r >= min_range) begin
         det_t peak;
         int   at;
         peak.bin = r;
@@ -351,33 +391,29 @@ module tb_track #(
         peaks.insert(at, peak);
       end
     end
-    for (int q = 0; q < peaks.size() && q < max_det; q++) dets.push_back(peaks[q]);
-    // Angle of each kept peak
-    foreach (dets[q]) begin
-      wide_t best;
-      for (int a = -C / 2; a < C / 2; a++) begin
-        longint re, im;
-        wide_t d;
-        re = 0;
-        im = 0;
-        for (int n = 0; n < C; n++) begin
-          logic [47:0] y;
-          y = vector_mem[n*B+dets[q].bin];
-          re += steer_re[a][n] * sext(y[23:0]) - steer_im[a][n] * sext(y[47:24]);
-          im += steer_re[a][n] * sext(y[47:24]) + steer_im[a][n] * sext(y[23:0]);
-        end
-        d = wide_t'(re * re) + wide_t'(im * im);
-        if (re > 64'sd3037000499 || re < -64'sd3037000499 || im > 64'sd3037000499 ||
-            im < -64'sd3037000499) begin
-          d = square_wide(re) + square_wide(im);
-        end
-        if (a == -C / 2 || d > best) begin
-          if (a != -C / 2 && d == best) tie_angles++;
-          best = d;
-          dets[q].angle = a;
-        end else if (d == best) begin
-          tie_angles++;
-        end
+    // First and second angle of each kept peak
+    for (int q = 0; q < peaks.size() && q < max_det; q++) begin
+      wide_t d[C];
+      int first, best2;
+      det_t det;
+      first = 0;
+      for (int i = 0; i < C; i++) begin
+        d[i] = beam_power(peaks[q].bin, i - C / 2);
+        if (i > 0 && d[i] > d[first]) first = i;
+        else if (i > 0 && d[i] == d[first]) tie_angles++;
+      end
+      det = peaks[q];
+      det.angle = first - C / 2;
+      dets.push_back(det);
+      best2 = -1;
+      for (int i = 0; i < C; i++) begin
+        if (i == first) continue;
+        if (d[i] > d[(i+C-1)%C] && d[i] >= d[(i+1)%C] && (best2 < 0 || d[i] > d[best2])) best2 = i;
+      end
+      if (best2 >= 0 && second != 0 && 16 * d[best2] >= second * d[first]) begin
+        det.angle = best2 - C / 2;
+        dets.push_back(det);
+        second_angles++;
       end
     end
   endfunction
@@ -398,8 +434,9 @@ module tb_track #(
     int gate_r, gate_a, birth, death, default_span;
     int pick[S];
     int pick_dist[S];
-    int owner[8];
-    bit taken[8];
+    int owner[16];
+    bit taken[16];
+    bit gated[16];
     bit assigned[S];
     int assigned_det[S];
     foreach (died_now[i]) died_now[i] = 0;
@@ -410,6 +447,7 @@ module tb_track #(
     default_span = cfg_field(cfg, HC_SPAN_LSB, 4);
     model_detect(cfg, bank, dets);
     det_count_seen += dets.size();
+    foreach (gated[j]) gated[j] = 0;
     // Each taking part slot picks its nearest gated detection
     for (int i = 0; i < S; i++) begin
       bit tracked;
@@ -423,6 +461,7 @@ module tb_track #(
         centre = slot_model[i].range_start + slot_model[i].span / 2;
         dr = abs_int(dets[j].bin - centre);
         da = abs_int(dets[j].angle - signed4(slot_model[i].angle));
+        if (dr <= gate_r && da <= gate_a) gated[j] = 1;
         if (dr <= gate_r && da <= gate_a && (pick[i] < 0 || dr + da < pick_dist[i])) begin
           pick[i] = j;
           pick_dist[i] = dr + da;
@@ -430,7 +469,7 @@ module tb_track #(
       end
     end
     // A detection picked by several slots goes to the nearest, then the lower slot
-    for (int j = 0; j < 8; j++) begin
+    for (int j = 0; j < 16; j++) begin
       int pickers;
       owner[j] = -1;
       pickers  = 0;
@@ -461,6 +500,8 @@ module tb_track #(
               r_d - slot_model[i].span / 2;
           slot_model[i].angle = dets[assigned_det[i]].angle & 15;
           slot_model[i].misses = 0;
+        end else if (pick[i] >= 0) begin
+          shadowed_seen++;
         end else begin
           slot_model[i].misses++;
           if (slot_model[i].misses >= death) begin
@@ -486,9 +527,13 @@ module tb_track #(
         end
       end
     end
-    // Births: unassigned detections claim the lowest free tracked slots
+    // Births: unassigned detections outside every gate claim the lowest free tracked slots
     foreach (dets[j]) begin
       if (taken[j]) continue;
+      if (gated[j]) begin
+        gated_births++;
+        continue;
+      end
       for (int i = 0; i < S; i++) begin
         bit tracked;
         tracked = !cfg[HC_SLOT_LSB+i*SLOT_CFG_W+SC_MANUAL];
@@ -523,6 +568,10 @@ module tb_track #(
     cfg[HC_BIRTH_LSB+:4] = 4'($urandom_range(1, 4));
     cfg[HC_DEATH_LSB+:4] = 4'($urandom_range(1, 4));
     cfg[HC_SPAN_LSB+:4] = 4'($urandom_range(1, 8));
+    cfg[HC_MIN_RANGE_LSB+:8] =
+        8'($urandom_range(0, 3) == 0 ? $urandom_range(0, B + 4) : $urandom_range(0, 6));
+    cfg[HC_PEAK_LSB+:4] = 4'($urandom_range(1, 7));
+    cfg[HC_SECOND_LSB+:4] = 4'($urandom_range(0, 15));
     for (int i = 0; i < S; i++) begin
       int sc;
       sc = HC_SLOT_LSB + i * SLOT_CFG_W;
@@ -561,8 +610,9 @@ module tb_track #(
     if (rst_n && banks_free) begin
       bank_checks++;
       if (hp_bank_busy !== 2'b00)
-        fail($sformatf("hop-power banks %b busy at cycle %0d before any hop-power done",
-                       hp_bank_busy, cycle));
+        fail($sformatf(
+             "hop-power banks %b busy at cycle %0d before any hop-power done", hp_bank_busy, cycle
+             ));
     end
     if (!rst_n || (hop_evt_valid && hop_evt_start)) banks_free <= 1'b1;
     else if (hp_done_valid) banks_free <= 1'b0;
@@ -724,12 +774,17 @@ module tb_track #(
     for (int a = 0; a < C * B; a++)
     vector_mem[a] = {24'($signed(10'($urandom()))), 24'($signed(10'($urandom())))};
     foreach (targets[t]) begin
-      int scale;
-      scale = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(16, 511);
+      int scale, other, other_scale;
+      bit pair;
+      pair = $urandom_range(0, 2) == 0;
+      scale = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(16, pair ? 255 : 511);
+      // A second occupant in the same bin at another angle now and then
+      other = $urandom_range(0, C - 1) - C / 2;
+      other_scale = pair ? $urandom_range(4, 255) : 0;
       for (int n = 0; n < C; n++) begin
         int re, im;
-        re = steer_re[targets[t].angle][n] * scale;
-        im = -steer_im[targets[t].angle][n] * scale;
+        re = steer_re[targets[t].angle][n] * scale + steer_re[other][n] * other_scale;
+        im = -steer_im[targets[t].angle][n] * scale - steer_im[other][n] * other_scale;
         vector_mem[n*B+targets[t].bin] = {24'(im), 24'(re)};
       end
     end
@@ -848,8 +903,13 @@ module tb_track #(
     $display("%0d detections, %0d births, %0d deaths, %0d shared detections, %0d held slots",
              det_count_seen, births_seen, deaths_seen, shared_seen, held_moves);
     $display("%0d equal beam powers, %0d peaks of equal power", tie_angles, equal_peaks);
+    $display(
+        "%0d second angles, %0d shadowed slots, %0d births kept out by a gate, %0d peaks below the minimum range",
+        second_angles, shadowed_seen, gated_births, below_min_range);
     if (det_count_seen == 0 || births_seen == 0 || deaths_seen == 0 || held_moves == 0 ||
-        equal_peaks == 0 || tie_angles == 0 || (S > 2 && shared_seen == 0))
+        equal_peaks == 0 || tie_angles == 0 || (S > 2 && shared_seen == 0) ||
+        second_angles == 0 || (S > 2 && shadowed_seen == 0) || gated_births == 0 ||
+        below_min_range == 0)
       fail("the tracker scenario missed one of its cases");
 
     if (releases != samples_sent)
