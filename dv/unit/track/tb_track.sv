@@ -670,7 +670,8 @@ module tb_track #(
   endtask
 
   // One hop: samples, hop-end event, hop-power done and decisions
-  task automatic run_hop(input int hop, input logic [CFG_W-1:0] cfg, input bit last_gap);
+  task automatic run_hop(input int hop, input logic [CFG_W-1:0] cfg, input bit last_gap,
+                         input int held);
     for (int m = 0; m < 16; m++) begin
       repeat ($urandom_range(2, 12)) @(negedge clk);
       if (m == 15) begin
@@ -700,7 +701,7 @@ module tb_track #(
       bf_sample_gap   = 1'b0;
     end
     repeat ($urandom_range(50, 400)) @(negedge clk);
-    slot_held = S'($urandom()) & S'($urandom());
+    slot_held = (held < 0) ? S'($urandom()) & S'($urandom()) : S'(held);
     if (cfg[HC_TRACK_EN] && !last_gap) model_track(cfg, hop % 2, slot_held);
     decisions_done = 1'b1;
     @(negedge clk);
@@ -740,6 +741,11 @@ module tb_track #(
             ((targets[1].bin - targets[0].bin) % 2) == 0 && targets[0].bin != targets[1].bin) begin
       targets[0].bin = (targets[0].bin + targets[1].bin) / 2;
       targets.delete(1);
+    end
+    // Two occupants close in and share one peak, so a live slot is shadowed
+    if (targets.size() >= 2 && $urandom_range(0, 5) == 0 && targets[0].bin < B - 1) begin
+      targets[1].bin   = targets[0].bin + 1;
+      targets[1].angle = targets[0].angle;
     end
     if (targets.size() < 6 && $urandom_range(0, 2) == 0) begin
       target_t target;
@@ -801,6 +807,121 @@ module tb_track #(
     end
   endfunction
 
+  // Directed cases: stimulus and expected tables from dv/unit/track/directed.py
+  int directed_checks = 0;
+
+  function automatic int read_int(input int fd);
+    int value, got;
+    got = $fscanf(fd, "%d", value);
+    if (got != 1) begin
+      $display("FAIL: directed case file ends early");
+      $fatal(1, "directed file");
+    end
+    return value;
+  endfunction
+
+  task automatic check_directed(input int hop, input int expected[S][5], input int gen0[S]);
+    for (int i = 0; i < S; i++) begin
+      logic [TT_W-1:0] entry;
+      int gen_step;
+      entry = track_table[i*TT_W+:TT_W];
+      gen_step = (int'(entry[TT_GEN_LSB+:8]) - gen0[i] + 256) % 256;
+      directed_checks++;
+      if (entry[TT_LIVE] !== 1'(expected[i][0]) || gen_step != expected[i][1] ||
+          int'(entry[TT_RANGE_LSB+:8]) != expected[i][2] ||
+          int'(entry[TT_SPAN_LSB+:4]) != expected[i][3] ||
+          entry[TT_ANGLE_LSB+:4] !== 4'(expected[i][4]))
+        fail($sformatf(
+             "directed hop %0d slot %0d: live %0d, generation +%0d, range %0d, span %0d, angle %0d; expected %0d, +%0d, %0d, %0d, %0d",
+             hop,
+             i,
+             entry[TT_LIVE],
+             gen_step,
+             entry[TT_RANGE_LSB+:8],
+             entry[TT_SPAN_LSB+:4],
+             signed4(
+                 int'(entry[TT_ANGLE_LSB+:4])
+             ),
+             expected[i][0],
+             expected[i][1],
+             expected[i][2],
+             expected[i][3],
+             expected[i][4]
+             ));
+    end
+  endtask
+
+  task automatic run_directed();
+    string path;
+    int fd, runs;
+    if (!$value$plusargs("directed=%s", path)) begin
+      fail("no +directed case file");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    runs = read_int(fd);
+    for (int run = 0; run < runs; run++) begin
+      logic [CFG_W-1:0] cfg;
+      int hops;
+      int gen0[S];
+      int expected[S][5];
+      cfg = '0;
+      cfg[HC_TRACK_EN] = 1'b1;
+      cfg[HC_MAX_DET_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_GUARD_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_TRAIN_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_SCALE_LSB+:8] = 8'(read_int(fd));
+      cfg[HC_GATE_R_LSB+:8] = 8'(read_int(fd));
+      cfg[HC_GATE_A_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_BIRTH_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_DEATH_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_SPAN_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_MIN_RANGE_LSB+:8] = 8'(read_int(fd));
+      cfg[HC_PEAK_LSB+:4] = 4'(read_int(fd));
+      cfg[HC_SECOND_LSB+:4] = 4'(read_int(fd));
+      for (int i = 0; i < S; i++) cfg[HC_SLOT_LSB+i*SLOT_CFG_W+SC_SPAN_LSB+:4] = 4'd1;
+      hops = read_int(fd);
+      $display("directed run %0d of %0d, %0d hops", run, runs, hops);
+      pulse_run_start(cfg);
+      @(negedge clk);
+      for (int i = 0; i < S; i++) gen0[i] = int'(track_table[i*TT_W+TT_GEN_LSB+:8]);
+      for (int hop = 0; hop < hops; hop++) begin
+        int held, entries;
+        swap_for_hop(hop, hop > 0, cfg);
+        if (hop > 0) check_directed(hop - 1, expected, gen0);
+        held = read_int(fd);
+        for (int r = 0; r < B; r++) begin
+          logic [55:0] value;
+          if ($fscanf(fd, "%h", value) != 1) begin
+            $display("FAIL: directed case file ends early");
+            $fatal(1, "directed file");
+          end
+          power_mem[hop%2][r] = value;
+        end
+        foreach (vector_mem[a]) vector_mem[a] = '0;
+        entries = read_int(fd);
+        for (int e = 0; e < entries; e++) begin
+          int bin, n, re, im;
+          bin = read_int(fd);
+          n = read_int(fd);
+          re = read_int(fd);
+          im = read_int(fd);
+          vector_mem[n*B+bin] = {24'(im), 24'(re)};
+        end
+        for (int i = 0; i < S; i++) for (int f = 0; f < 5; f++) expected[i][f] = read_int(fd);
+        run_hop(hop, cfg, 1'b0, held);
+      end
+      swap_for_hop(hops, 1'b1, cfg);
+      check_directed(hops - 1, expected, gen0);
+    end
+    $fclose(fd);
+    $display("%0d directed slot checks", directed_checks);
+  endtask
+
   // Scenario
   initial begin
     logic [CFG_W-1:0] cfg;
@@ -840,7 +961,7 @@ module tb_track #(
           hop_cfg[sc+SC_RANGE_LSB+:8] = 8'($urandom_range(0, B - 1));
         end
         last_gap = $urandom_range(0, 3) == 0;
-        run_hop(hop, hop_cfg, last_gap);
+        run_hop(hop, hop_cfg, last_gap, -1);
         cfg = hop_cfg;
       end
       swap_for_hop(hops, 1'b1, cfg);
@@ -864,13 +985,15 @@ module tb_track #(
         hop_cfg  = $urandom_range(0, 3) == 0 ? random_cfg(1'b1, 20) : cfg;
         last_gap = $urandom_range(0, 7) == 0;
         fill_hop(hop, run == 4);
-        run_hop(hop, hop_cfg, last_gap);
+        run_hop(hop, hop_cfg, last_gap, -1);
         cfg = hop_cfg;
       end
       swap_for_hop(hops, 1'b1, cfg);
       repeat (50) @(negedge clk);
       if (busy) fail("busy after the last swap");
     end
+    run_directed();
+
     // Reset while the tracker holds a hop-power bank
     $display("reset with a hop-power bank held");
     cfg = random_cfg(1'b1, 0);
