@@ -61,28 +61,48 @@ Detector and association
      - Cycles
    * - ``brk_track_cfar``
      - Reads the bank one bin a cycle and runs the zero-padded stream through
-       a window of the last 46 values. The window sum Z changes by the two
-       cells that enter and the two that leave, and is accumulated 24 bits a
-       cycle. 16 n P(r) and SCALE Z are formed from 24-bit pieces and compared
-       by a 71-bit subtraction. Peaks enter a sorted list of eight.
-     - B + GUARD + TRAIN + 21
+       a window of the last 46 values. The evaluated bin trails the stream by
+       c = max(GUARD + TRAIN, 7) bins. The leading and lagging sums change by
+       the cell that enters and the cell that leaves each side, and are
+       accumulated 24 bits a cycle. For each side 16 n P(r) and SCALE Z are
+       formed from 24-bit pieces and compared by a 71-bit subtraction. The
+       peak test compares each bin with its seven neighbours on either side
+       at fixed taps and masks the comparisons beyond ``PEAK``. Peaks enter a
+       sorted list of eight.
+     - B + c + 19
    * - ``brk_track_angle``
      - Reads the C channel vectors of each kept peak, then forms the four real
        sums of every beam one channel a cycle and the exact D(a) through
-       ``brk_track_square``
-     - C per peak for the reads, C x C per peak and 35 for the beams
+       ``brk_track_square``. A second pass over each peak's stored D(a) finds
+       the second angle, two cycles an angle, and SECOND D(a1) is formed from
+       24-bit pieces and compared with 16 D(a2)
+     - C per peak for the reads, C x C per peak, and 2C + 47 for the beams
+       and the second angle of the last peak
    * - ``brk_track_assoc``
-     - Tests one slot and detection pair a cycle, settles shared detections
-       slot by slot, then lets the unowned detections claim free slots
-     - 9 S + 10
+     - Tests one slot and detection pair a cycle over 16 detection places,
+       settles shared detections slot by slot, then lets the unowned
+       detections outside every gate claim free slots
+     - 17 S + 20
+
+The shape of bin b is formed when bin b + 7 enters the stream and waits in
+a 32-cycle line, tapped at c - 7 plus the compare latency, until the
+bin's CFAR result arrives. The peak test therefore always has its
+neighbours, whatever GUARD and TRAIN are.
 
 Peaks are at least two bins apart, so a new peak is compared with a list
 that already holds the previous one. ``MAX_DET`` masks the list, whose order
-(power first, then the lower bin) is the detection order.
+(power first, then the lower bin) is the peak order. Peak k gives detection
+places 2k (first angle) and 2k + 1 (second angle, valid when kept), so the
+place order is the detection order of the specification. The beam powers of
+two peaks are stored, because the second pass of one peak runs while the
+beams of the next are formed.
 
 Slots that this hop's update frees (a tentative slot that gets no detection,
-or a live slot that reaches ``DEATH``) count as free for the births of the
-same hop, as the order of the rules in the specification requires.
+or a live slot that picked nothing and reaches ``DEATH``) count as free for
+the births of the same hop, as the order of the rules in the specification
+requires. A live slot whose pick went to another slot is shadowed and keeps
+its miss count. While the pairs are tested, every detection inside the gate
+of a slot taking part is marked, and a marked detection claims no slot.
 
 Slot entries
 ------------
@@ -117,11 +137,23 @@ Tests
 
 ``make test-track_small`` and ``make test-track_large`` first run two runs of
 twelve hops with random manual settings, reprogrammed slots, gap hops and the
-tracker switched on and off. Two runs of forty hops follow with moving
-targets in the hop power and steered channel vectors, random CFAR, gate,
-birth and death settings and random held flags. The testbench compares the
-table after every swap with a model written from the specification, checks
-that the table changes only at the end of an ack cycle, and counts the
-channel-vector releases and their tags against the samples. It fails when the tracker runs
-see no detection, birth, death, held slot, pair of equal peaks, equal beam
-power or (with more than two slots) shared detection.
+tracker switched on and off. Three runs of forty hops follow with moving
+targets in the hop power and steered channel vectors, some bins holding two
+occupants at different angles, random CFAR, detection, gate, birth and death
+settings and random held flags. The testbench compares the table after every
+swap with a model written from the specification, checks that the table
+changes only at the end of an ack cycle, and counts the channel-vector
+releases and their tags against the samples. It fails when the tracker runs see no
+detection, birth, death, held slot, pair of equal peaks, equal beam power,
+second angle, birth kept out by a gate or peak below the minimum range, or
+(with more than two slots) no shared detection or shadowed slot.
+
+Directed cases follow. ``dv/unit/track/directed.py`` holds a second,
+independent implementation of the detection and association rules in
+Python. It writes the hop powers, channel vectors, held flags and expected
+tables of fourteen short runs, and the testbench checks every slot of every
+table against them. The runs cover two occupants in one range bin, the
+second angle exactly at and just above its ratio and switched off, the
+minimum range just above, at and below a target, the peak width, a weak
+occupant beside a strong one, a shadowed slot, a birth kept out by a gate
+and a held slot that shares its detection.
