@@ -1158,12 +1158,12 @@ the hop's last ramp:
 
 * the hop power is complete in P(h) = D + 11, and the tracker holds the
   hop-power bank of parity h mod 2 in cycles P(h) + 1 to P(h) + B + 2,
-* the detector ends in Q(h) = P(h) + B + GUARD + TRAIN + 21,
+* the detector ends in Q(h) = P(h) + B + max(GUARD + TRAIN, 7) + 18,
 * the angle step starts in G(h) = max(V(h) + 1, Q(h) + 1) and, with k kept
   peaks (at most MAX_DET), ends its reads in G(h) + 1 for k = 0 and in
   G(h) + k C + 3 otherwise. The release of the hop's last sample pulses in the
   cycle after.
-* the table for hop h + 1 is ready from Y(h) = F(h) + 9 S + 16.
+* the table for hop h + 1 is ready from Y(h) = F(h) + 17 S + 24.
 
 For a hop without a tracker run, no bank is held, the release of the last
 sample follows the general rule, and Y(h) = 0.
