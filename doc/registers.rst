@@ -22,6 +22,11 @@ Byte strobes are merged with the current value before the field limits are
 applied, so a partial write of a clamped field is clamped as a whole. GUARD is
 stored as written, because the specification lists no clamp for it.
 
+The reset values of the ``DETECT`` fields are the localparams
+``DETECT_MIN_RANGE_RESET``, ``DETECT_PEAK_RESET`` and ``DETECT_SECOND_RESET``
+of ``brk_regs``, so a tuned value changes one line. The C header's
+``BRK_DETECT_RESET`` and the specification must change with them.
+
 Run control
 -----------
 
