@@ -83,7 +83,7 @@ module regs_formal #(
     input [9:0] word;
     begin
       mapped_word = (word <= 10'd2) || (word >= 10'd4 && word <= 10'd11) ||
-          (word >= 10'd16 && word < 10'd16 + NUM_ERR) || (word >= 10'd64 && word <= 10'd77) ||
+          (word >= 10'd16 && word < 10'd16 + NUM_ERR) || (word >= 10'd64 && word <= 10'd78) ||
           (word >= 10'd128 && word < 10'd128 + NUM_SLOTS) ||
           (word >= 10'd192 && word < 10'd192 + NUM_SLOTS);
     end
