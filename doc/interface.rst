@@ -855,8 +855,10 @@ whose last slow-time sample is a gap.
   slots' state before this run's update.
 * Association. Each slot in slot order picks the gated detection at the
   smallest distance, the lower detection index on equal distances. A
-  detection picked by several slots goes to the nearest of them, the lower
-  slot on equal distances. A slot that picked a detection that went to
+  detection picked by several slots goes to the nearest of those that are
+  not held, or to the nearest held slot when every one of them is held, the
+  lower slot on equal distances. A held slot gives way because it would not
+  move to the detection anyway. A slot that picked a detection that went to
   another slot is shadowed. A slot that picked nothing coasts.
 * Update. An assigned live slot that is not held moves to the detection: its
   centre becomes r_d, its range start max(0, r_d - floor(L / 2)) and its
@@ -1194,7 +1196,8 @@ Requests that meet
 * An APB write to a shadow register in a load cycle joins the next load.
 * A strobe and a sample set in one cycle: the sample set is taken first (see
   Strobes and slots).
-* Two slots picking one detection: the nearer slot wins, then the lower slot.
+* Two slots picking one detection: a slot that is not held wins over a held
+  one, then the nearer slot, then the lower slot.
 * Writing ``CTRL.ENABLE`` to 0 in the cycle in which a pending start would
   take effect cancels the start.
 
