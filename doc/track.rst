@@ -153,7 +153,8 @@ independent implementation of the detection and association rules in
 Python. It writes the hop powers, channel vectors, held flags and expected
 tables of fourteen short runs, and the testbench checks every slot of every
 table against them. The runs cover two occupants in one range bin, the
-second angle exactly at and just above its ratio and switched off, the
-minimum range just above, at and below a target, the peak width, a weak
-occupant beside a strong one, a shadowed slot, a birth kept out by a gate
-and a held slot that shares its detection.
+second angle at the largest SECOND that keeps it, at one more and switched
+off, a target one bin below the minimum range, at it and at bin 0 with a
+minimum range of 0, three peak widths, a weak occupant beside a strong one,
+a shadowed slot, a birth kept out by a gate, and a held slot that gives a
+shared detection to a farther slot that is not held.

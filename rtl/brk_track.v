@@ -305,6 +305,7 @@ module brk_track #(
       .slot_active   (slot_active),
       .slot_free     (slot_free),
       .slot_expiring (slot_expiring),
+      .slot_held     (slot_held),
       .slot_centre   (slot_centre),
       .slot_angle    (slot_angle),
       .gate_range    (cfg_reg[HC_GATE_R_LSB+:8]),

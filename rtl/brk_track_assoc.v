@@ -12,6 +12,7 @@ module brk_track_assoc #(
     input  wire [  NUM_SLOTS-1:0] slot_active,
     input  wire [  NUM_SLOTS-1:0] slot_free,
     input  wire [  NUM_SLOTS-1:0] slot_expiring,
+    input  wire [  NUM_SLOTS-1:0] slot_held,
     input  wire [NUM_SLOTS*9-1:0] slot_centre,
     input  wire [NUM_SLOTS*4-1:0] slot_angle,
     input  wire [            7:0] gate_range,
@@ -105,14 +106,17 @@ module brk_track_assoc #(
     end
   end
 
-  // Shared detections go to the nearest slot, the lower slot on ties
+  // Shared detections go to a slot that is not held, then to the nearest
+  // slot, then to the lower slot
+  localparam RANK_W = DIST_W + 1;
+
   reg [MAX_DET-1:0] owner_valid_reg;
   reg [MAX_DET*SLOT_W-1:0] owner_slot_reg;
-  reg [MAX_DET*DIST_W-1:0] owner_dist_reg;
+  reg [MAX_DET*RANK_W-1:0] owner_rank_reg;
   wire [DET_W-1:0] slot_pick = pick_det_reg[slot_reg*DET_W+:DET_W];
-  wire [DIST_W-1:0] slot_dist = pick_dist_reg[slot_reg*DIST_W+:DIST_W];
+  wire [RANK_W-1:0] slot_rank = {slot_held[slot_reg], pick_dist_reg[slot_reg*DIST_W+:DIST_W]};
   wire                       owns = pick_valid_reg[slot_reg] &
-      (~owner_valid_reg[slot_pick] | (slot_dist < owner_dist_reg[slot_pick*DIST_W+:DIST_W]));
+      (~owner_valid_reg[slot_pick] | (slot_rank < owner_rank_reg[slot_pick*RANK_W+:RANK_W]));
 
   always @(posedge clk) begin
     if (start) begin
@@ -122,7 +126,7 @@ module brk_track_assoc #(
     end
     if ((phase_reg == AS_RESOLVE) & owns) begin
       owner_slot_reg[slot_pick*SLOT_W+:SLOT_W] <= slot_reg;
-      owner_dist_reg[slot_pick*DIST_W+:DIST_W] <= slot_dist;
+      owner_rank_reg[slot_pick*RANK_W+:RANK_W] <= slot_rank;
     end
   end
 

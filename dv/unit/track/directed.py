@@ -88,7 +88,8 @@ class Tracker:
         owner = {}
         for i in sorted(picks):
             distance, d = picks[i]
-            if d not in owner or distance < picks[owner[d]][0]:
+            rank = (held >> i & 1, distance)
+            if d not in owner or rank < (held >> owner[d] & 1, picks[owner[d]][0]):
                 owner[d] = i
         assigned = {i: d for d, i in owner.items()}
         died = set()
@@ -244,12 +245,13 @@ def cases(tracker_args):
                   110: steered(probe, [(0, 100)])}, 0))
     out.append(("birth inside a gate", base_params(gate_range=8, gate_angle=1), hops))
 
-    # A held slot that shares its detection keeps its place
+    # A held slot gives a shared detection to a farther slot that is not held
     hops = [(power_with(bins, [(30, 40), (36, 40)]),
              {30: steered(probe, [(-1, 100)]), 36: steered(probe, [(-1, 100)])}, 0)]
-    hops.append((power_with(bins, [(33, 40)]), {33: steered(probe, [(-1, 100)])}, 1))
+    hops.append((power_with(bins, [(32, 40)]), {32: steered(probe, [(-1, 100)])}, 1))
+    hops.append((power_with(bins, [(33, 40)]), {33: steered(probe, [(-1, 100)])}, 3))
     hops.append((power_with(bins, [(33, 40)]), {33: steered(probe, [(-1, 100)])}, 0))
-    out.append(("held and shadowed", base_params(death=1, gate_range=8), hops))
+    out.append(("held slot gives way", base_params(death=1, gate_range=8), hops))
     return out
 
 

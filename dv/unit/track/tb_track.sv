@@ -468,7 +468,8 @@ module tb_track #(
         end
       end
     end
-    // A detection picked by several slots goes to the nearest, then the lower slot
+    // A detection picked by several slots goes to a slot that is not held, then
+    // to the nearest, then to the lower slot
     for (int j = 0; j < 16; j++) begin
       int pickers;
       owner[j] = -1;
@@ -476,7 +477,9 @@ module tb_track #(
       for (int i = 0; i < S; i++)
       if (pick[i] == j) begin
         pickers++;
-        if (owner[j] < 0 || pick_dist[i] < pick_dist[owner[j]]) owner[j] = i;
+        if (owner[j] < 0 || (!held[i] && held[owner[j]]) ||
+            (held[i] == held[owner[j]] && pick_dist[i] < pick_dist[owner[j]]))
+          owner[j] = i;
       end
       if (pickers > 1) shared_seen++;
       taken[j] = owner[j] >= 0;
