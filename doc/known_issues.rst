@@ -107,3 +107,21 @@ other kind is not excused.
      - Both are proved equivalent with SymbiYosys under an input rule (lane
        b follows lane a; the ramp spacing exceeds the tolerance by at least
        2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
+   * - Shadowed slots that add no misses
+     - Weakness
+     - A shadowed live slot adds no miss, so a slot whose own occupant has
+       gone stays live for as long as another slot wins a detection inside
+       its gate. It stands still meanwhile and dies ``DEATH`` runs after the
+       detection leaves its gate. Births inside gates are refused, which keeps
+       such slots rare, but a slot born on a second body part beyond the range
+       gate can become one. Found by reasoning; no test measures how long such
+       a slot lives.
+   * - Angle resolution of the small build
+     - Weakness
+     - The four-channel angle step cannot separate two occupants about 1.4
+       angle bins apart in one range bin. Their beams merge into one peak
+       near angle 0 and there is no second local maximum, so only shadowing
+       keeps the second slot alive while they share the bin. In the
+       full-length crossing (``make model-full-length``) both tracks survive,
+       but each slot leaves its own walker for 11 to 18 hops around the
+       crossing.
