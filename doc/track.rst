@@ -80,7 +80,8 @@ Detector and association
        and the second angle of the last peak
    * - ``brk_track_assoc``
      - Tests one slot and detection pair a cycle over 16 detection places,
-       settles shared detections slot by slot, then lets the unowned
+       settles shared detections slot by slot (a slot that is not held
+       ranks before a held one, then the distance), then lets the unowned
        detections outside every gate claim free slots
      - 17 S + 20
 

@@ -25,8 +25,9 @@ s_apb ──► registers: shadow and active sets, status, counters             
 - Radix-2² single-path delay feedback FFTs with convergent rounding, a
   two-for-one real range FFT, exponential clutter filter (alpha 2^-4 to
   2^-10), 56-bit hop power.
-- CA-CFAR tracker with an angle FFT, gated nearest association, birth and
-  death counts, manual slots and held slots; per-slot generation numbers.
+- Smallest-of CA-CFAR tracker with a minimum range, up to two angles per
+  range peak, gated nearest association, birth and death counts, manual slots
+  and held slots; per-slot generation numbers.
 - Beamformer with centre-referenced steering and the TX1 phase correction by
   each slot's Doppler centroid.
 - Block-floating-point STFT with the column scaled by its input energy,
