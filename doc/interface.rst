@@ -847,18 +847,20 @@ whose last slow-time sample is a gap.
 * Detections. Each kept peak gives the detection (r, a1), followed by
   (r, a2) when a2 is kept. Detections are numbered in this order over the
   peaks in their kept order, so there are at most 2 MAX_DET. Two occupants
-  in one range bin at different angles therefore give two detections.
+  in one range bin therefore give two detections when their angle bins are
+  not neighbours and the weaker one has at least SECOND / 16 of the
+  stronger one's beam power.
 * Slots taking part are the tracked slots that are live or tentative.
   Detection d is in the gate of slot i when |r_d - r_i| <= range gate and
   |a_d - a_i| <= angle gate, with r_i = r0 + floor(L / 2) the slot's centre
   bin. Its distance is |r_d - r_i| + |a_d - a_i|. Gates are taken from the
   slots' state before this run's update.
 * Association. Each slot in slot order picks the gated detection at the
-  smallest distance, the lower detection index on equal distances. A
-  detection picked by several slots goes to the nearest of those that are
-  not held, or to the nearest held slot when every one of them is held, the
-  lower slot on equal distances. A held slot gives way because it would not
-  move to the detection anyway. A slot that picked a detection that went to
+  smallest distance, the lower detection index on equal distances. A held
+  slot picks only among the gated detections whose range bin lies within its
+  span (r0 to r0 + L - 1), because its occupant is taken to lie still there.
+  A detection picked by several slots goes to the nearest of them, the lower
+  slot on equal distances. A slot that picked a detection that went to
   another slot is shadowed. A slot that picked nothing coasts.
 * Update. An assigned live slot that is not held moves to the detection: its
   centre becomes r_d, its range start max(0, r_d - floor(L / 2)) and its
@@ -869,15 +871,17 @@ whose last slow-time sample is a gap.
   held adds one to its miss count and dies when the count reaches DEATH.
 * Birth. An assigned tentative slot adds one to its hit count and becomes
   live when the count reaches BIRTH. A tentative slot that is not assigned
-  (shadowed or coasting) is freed. Each detection that is assigned to no slot
-  and lies in the gate of no slot taking part claims the lowest free tracked
-  slot as tentative with a hit count of 1, in detection order, while free
-  slots remain. A detection inside a gate never claims a slot, so the other
-  peaks of one occupant's body do not start tracks of their own. A slot freed
-  by this run's update may be claimed in the same run. With BIRTH = 1 the
-  claimed slot is live at once, and a live slot that died and was claimed
-  again in one run gets a new generation. A tentative slot has span
-  DEFAULT_SPAN and moves to its detection like a live slot.
+  (shadowed or coasting) is freed. In detection order, each detection that
+  is assigned to no slot, lies in the gate of no slot taking part and lies
+  within the range gate and angle gate of no detection that claimed a slot
+  earlier in this run (|r_d - r_c| <= range gate and |a_d - a_c| <= angle
+  gate) claims the lowest free tracked slot as tentative with a hit count of
+  1, while free slots remain. A detection inside a gate never claims a slot,
+  so the other peaks of one occupant's body do not start tracks of their
+  own. A slot freed by this run's update may be claimed in the same run.
+  With BIRTH = 1 the claimed slot is live at once, and a live slot that died
+  and was claimed again in one run gets a new generation. A tentative slot
+  has span DEFAULT_SPAN and moves to its detection like a live slot.
 
 The association step for hop h waits for the event decisions of hop h, and
 the held flags are those after hop h's decisions. The tracker's result for hop
@@ -1165,7 +1169,7 @@ the hop's last ramp:
   peaks (at most MAX_DET), ends its reads in G(h) + 1 for k = 0 and in
   G(h) + k C + 3 otherwise. The release of the hop's last sample pulses in the
   cycle after.
-* the table for hop h + 1 is ready from Y(h) = F(h) + 17 S + 24.
+* the table for hop h + 1 is ready from Y(h) = F(h) + 17 S + 40.
 
 For a hop without a tracker run, no bank is held, the release of the last
 sample follows the general rule, and Y(h) = 0.
@@ -1196,8 +1200,7 @@ Requests that meet
 * An APB write to a shadow register in a load cycle joins the next load.
 * A strobe and a sample set in one cycle: the sample set is taken first (see
   Strobes and slots).
-* Two slots picking one detection: a slot that is not held wins over a held
-  one, then the nearer slot, then the lower slot.
+* Two slots picking one detection: the nearer slot wins, then the lower slot.
 * Writing ``CTRL.ENABLE`` to 0 in the cycle in which a pending start would
   take effect cancels the start.
 
