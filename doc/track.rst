@@ -80,10 +80,10 @@ Detector and association
        and the second angle of the last peak
    * - ``brk_track_assoc``
      - Tests one slot and detection pair a cycle over 16 detection places,
-       settles shared detections slot by slot (a slot that is not held
-       ranks before a held one, then the distance), then lets the unowned
-       detections outside every gate claim free slots
-     - 17 S + 20
+       settles shared detections slot by slot, then lets the unowned
+       detections outside every gate claim free slots, two cycles a
+       detection
+     - 17 S + 36
 
 The shape of bin b is formed when bin b + 7 enters the stream and waits in
 a 32-cycle line, tapped at c - 7 plus the compare latency, until the
@@ -103,7 +103,12 @@ or a live slot that picked nothing and reaches ``DEATH``) count as free for
 the births of the same hop, as the order of the rules in the specification
 requires. A live slot whose pick went to another slot is shadowed and keeps
 its miss count. While the pairs are tested, every detection inside the gate
-of a slot taking part is marked, and a marked detection claims no slot.
+of a slot taking part is marked, and a marked detection claims no slot. A
+held slot's pick is further limited to its own span, while its full gate
+still marks detections. In the first cycle of a detection's birth step it
+is compared with the positions of the detections that claimed a slot
+earlier in the run, and in the second it claims a slot unless one of them
+is within the gates.
 
 Slot entries
 ------------
@@ -146,16 +151,18 @@ swap with a model written from the specification, checks that the table
 changes only at the end of an ack cycle, and counts the channel-vector
 releases and their tags against the samples. It fails when the tracker runs see no
 detection, birth, death, held slot, pair of equal peaks, equal beam power,
-second angle, birth kept out by a gate or peak below the minimum range, or
+second angle, birth kept out by a gate or by an earlier claim, gated
+detection outside a held slot's span or peak below the minimum range, or
 (with more than two slots) no shared detection or shadowed slot.
 
 Directed cases follow. ``dv/unit/track/directed.py`` holds a second,
 independent implementation of the detection and association rules in
 Python. It writes the hop powers, channel vectors, held flags and expected
-tables of fourteen short runs, and the testbench checks every slot of every
+tables of fifteen short runs, and the testbench checks every slot of every
 table against them. The runs cover two occupants in one range bin, the
 second angle at the largest SECOND that keeps it, at one more and switched
 off, a target one bin below the minimum range, at it and at bin 0 with a
 minimum range of 0, three peak widths, a weak occupant beside a strong one,
-a shadowed slot, a birth kept out by a gate, and a held slot that gives a
-shared detection to a farther slot that is not held.
+a shadowed slot, a birth kept out by a gate, a held slot that leaves a
+detection outside its span to a farther slot, and the two body peaks of a
+newcomer, which start one track.

@@ -291,6 +291,8 @@ module brk_track #(
   wire [   NUM_SLOTS-1:0] slot_free;
   wire [   NUM_SLOTS-1:0] slot_expiring;
   wire [ NUM_SLOTS*9-1:0] slot_centre;
+  wire [ NUM_SLOTS*8-1:0] slot_start;
+  wire [ NUM_SLOTS*9-1:0] slot_last;
   wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] slot_angle;
 
   brk_track_assoc #(
@@ -307,6 +309,8 @@ module brk_track #(
       .slot_expiring (slot_expiring),
       .slot_held     (slot_held),
       .slot_centre   (slot_centre),
+      .slot_start    (slot_start),
+      .slot_last     (slot_last),
       .slot_angle    (slot_angle),
       .gate_range    (cfg_reg[HC_GATE_R_LSB+:8]),
       .gate_angle    (cfg_reg[HC_GATE_A_LSB+:4]),
@@ -496,6 +500,9 @@ module brk_track #(
       assign slot_expiring[slot] = ~manual & ((state_reg == TS_TENTATIVE) |
           ((state_reg == TS_LIVE) & ~held & ~picked & (misses_plus >= death_count)));
       assign slot_centre[slot*9+:9] = centre;
+      assign slot_start[slot*RANGE_W+:RANGE_W] = range_reg;
+      assign slot_last[slot*9+:9] = {1'b0, range_reg} + {{(RANGE_W - SPAN_W + 1) {1'b0}}, span_reg} -
+          1'b1;
       assign slot_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W] = angle_reg;
     end
   endgenerate

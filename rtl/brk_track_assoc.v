@@ -14,6 +14,8 @@ module brk_track_assoc #(
     input  wire [  NUM_SLOTS-1:0] slot_expiring,
     input  wire [  NUM_SLOTS-1:0] slot_held,
     input  wire [NUM_SLOTS*9-1:0] slot_centre,
+    input  wire [NUM_SLOTS*8-1:0] slot_start,
+    input  wire [NUM_SLOTS*9-1:0] slot_last,
     input  wire [NUM_SLOTS*4-1:0] slot_angle,
     input  wire [            7:0] gate_range,
     input  wire [            3:0] gate_angle,
@@ -40,6 +42,7 @@ module brk_track_assoc #(
   localparam [2:0] AS_BIRTH = 3'd4;
 
   reg [2:0] phase_reg;
+  reg claim_step_reg;
   reg [SLOT_W-1:0] slot_reg;
   reg [DET_W-1:0] det_reg;
   reg done_reg;
@@ -58,8 +61,14 @@ module brk_track_assoc #(
       (range_dist <= {2'b00, gate_range}) & (angle_dist <= {1'b0, gate_angle});
   wire [DIST_W-1:0] distance = range_dist + {5'd0, angle_dist};
 
+  // A held slot picks only inside its own span
+  wire inside_span = (pair_bin >= slot_start[slot_reg*8+:8]) &
+      ({1'b0, pair_bin} <= slot_last[slot_reg*9+:9]);
+  wire may_pick = in_gate & (~slot_held[slot_reg] | inside_span);
+
   reg pair_valid_reg;
   reg pair_gate_reg;
+  reg pair_pick_reg;
   reg [DIST_W-1:0] pair_dist_reg;
   reg [SLOT_W-1:0] pair_slot_reg;
   reg [DET_W-1:0] pair_det_reg;
@@ -71,6 +80,7 @@ module brk_track_assoc #(
 
   always @(posedge clk) begin
     pair_gate_reg <= in_gate;
+    pair_pick_reg <= may_pick;
     pair_dist_reg <= distance;
     pair_slot_reg <= slot_reg;
     pair_det_reg  <= det_reg;
@@ -81,7 +91,7 @@ module brk_track_assoc #(
   reg [NUM_SLOTS*DET_W-1:0] pick_det_reg;
   reg [NUM_SLOTS*DIST_W-1:0] pick_dist_reg;
   wire [DIST_W-1:0] held_dist = pick_dist_reg[pair_slot_reg*DIST_W+:DIST_W];
-  wire better = pair_gate_reg & (~pick_valid_reg[pair_slot_reg] | (pair_dist_reg < held_dist));
+  wire better = pair_pick_reg & (~pick_valid_reg[pair_slot_reg] | (pair_dist_reg < held_dist));
 
   always @(posedge clk) begin
     if (start) begin
@@ -106,17 +116,14 @@ module brk_track_assoc #(
     end
   end
 
-  // Shared detections go to a slot that is not held, then to the nearest
-  // slot, then to the lower slot
-  localparam RANK_W = DIST_W + 1;
-
+  // Shared detections go to the nearest slot, the lower slot on ties
   reg [MAX_DET-1:0] owner_valid_reg;
   reg [MAX_DET*SLOT_W-1:0] owner_slot_reg;
-  reg [MAX_DET*RANK_W-1:0] owner_rank_reg;
+  reg [MAX_DET*DIST_W-1:0] owner_dist_reg;
   wire [DET_W-1:0] slot_pick = pick_det_reg[slot_reg*DET_W+:DET_W];
-  wire [RANK_W-1:0] slot_rank = {slot_held[slot_reg], pick_dist_reg[slot_reg*DIST_W+:DIST_W]};
+  wire [DIST_W-1:0] slot_dist = pick_dist_reg[slot_reg*DIST_W+:DIST_W];
   wire                       owns = pick_valid_reg[slot_reg] &
-      (~owner_valid_reg[slot_pick] | (slot_rank < owner_rank_reg[slot_pick*RANK_W+:RANK_W]));
+      (~owner_valid_reg[slot_pick] | (slot_dist < owner_dist_reg[slot_pick*DIST_W+:DIST_W]));
 
   always @(posedge clk) begin
     if (start) begin
@@ -126,19 +133,46 @@ module brk_track_assoc #(
     end
     if ((phase_reg == AS_RESOLVE) & owns) begin
       owner_slot_reg[slot_pick*SLOT_W+:SLOT_W] <= slot_reg;
-      owner_rank_reg[slot_pick*RANK_W+:RANK_W] <= slot_rank;
+      owner_dist_reg[slot_pick*DIST_W+:DIST_W] <= slot_dist;
     end
   end
 
   // Unowned detections claim the lowest free slot, in detection order; slots
-  // freed by this hop's update count as free
+  // freed by this hop's update count as free. Each detection takes two
+  // cycles: a test against the gates of this run's earlier claims, then the
+  // claim.
   wire [NUM_SLOTS-1:0] won;
   reg [NUM_SLOTS-1:0] free_reg;
   reg [NUM_SLOTS-1:0] claimed_reg;
   reg [NUM_SLOTS*DET_W-1:0] claim_det_reg;
+  reg [NUM_SLOTS*8-1:0] claim_bin_reg;
+  reg [NUM_SLOTS*4-1:0] claim_angle_reg;
+  reg near_claim_reg;
+  wire [NUM_SLOTS-1:0] near_claim;
   wire [NUM_SLOTS-1:0] lowest_free = free_reg & ~(free_reg - 1'b1);
-  wire                 claiming = (phase_reg == AS_BIRTH) & det_valid[det_reg] &
-      ~owner_valid_reg[det_reg] & ~gated_reg[det_reg] & (free_reg != {NUM_SLOTS{1'b0}});
+  wire                 claiming = (phase_reg == AS_BIRTH) & claim_step_reg & det_valid[det_reg] &
+      ~owner_valid_reg[det_reg] & ~gated_reg[det_reg] & ~near_claim_reg &
+      (free_reg != {NUM_SLOTS{1'b0}});
+
+  genvar claim;
+  generate
+    for (claim = 0; claim < NUM_SLOTS; claim = claim + 1) begin : g_near
+      wire [3:0] claim_angle = claim_angle_reg[claim*4+:4];
+      wire [8:0] claim_diff = {1'b0, pair_bin} - {1'b0, claim_bin_reg[claim*8+:8]};
+      wire [8:0] claim_range = claim_diff[8] ? ~claim_diff + 1'b1 : claim_diff;
+      wire [4:0] claim_angle_diff = {pair_det_angle[3], pair_det_angle} -
+          {claim_angle[3], claim_angle};
+      wire [4:0] claim_angle_dist = claim_angle_diff[4] ? ~claim_angle_diff + 1'b1 :
+          claim_angle_diff;
+
+      assign near_claim[claim] = claimed_reg[claim] & (claim_range <= {1'b0, gate_range}) &
+          (claim_angle_dist <= {1'b0, gate_angle});
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    near_claim_reg <= |near_claim;
+  end
 
   always @(posedge clk) begin
     if (start) begin
@@ -156,7 +190,11 @@ module brk_track_assoc #(
   generate
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_claim
       always @(posedge clk) begin
-        if (claiming & lowest_free[slot]) claim_det_reg[slot*DET_W+:DET_W] <= det_reg;
+        if (claiming & lowest_free[slot]) begin
+          claim_det_reg[slot*DET_W+:DET_W] <= det_reg;
+          claim_bin_reg[slot*8+:8]         <= pair_bin;
+          claim_angle_reg[slot*4+:4]       <= pair_det_angle;
+        end
       end
     end
   endgenerate
@@ -167,17 +205,22 @@ module brk_track_assoc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase_reg <= AS_IDLE;
-      done_reg  <= 1'b0;
+      phase_reg      <= AS_IDLE;
+      claim_step_reg <= 1'b0;
+      done_reg       <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       case (phase_reg)
-        AS_IDLE: if (start) phase_reg <= AS_PICK;
+        AS_IDLE: begin
+          claim_step_reg <= 1'b0;
+          if (start) phase_reg <= AS_PICK;
+        end
         AS_PICK: if (slot_end & det_end) phase_reg <= AS_RESOLVE;
         AS_RESOLVE: if (slot_end & ~pair_valid_reg) phase_reg <= AS_FREE;
         AS_FREE: phase_reg <= AS_BIRTH;
         default: begin
-          if (det_end) begin
+          claim_step_reg <= ~claim_step_reg;
+          if (det_end & claim_step_reg) begin
             phase_reg <= AS_IDLE;
             done_reg  <= 1'b1;
           end
@@ -200,7 +243,7 @@ module brk_track_assoc #(
           if (~pair_valid_reg) slot_reg <= slot_end ? {SLOT_W{1'b0}} : slot_reg + 1'b1;
           det_reg <= {DET_W{1'b0}};
         end
-        AS_BIRTH: det_reg <= det_reg + 1'b1;
+        AS_BIRTH: if (claim_step_reg) det_reg <= det_reg + 1'b1;
         default:  ;
       endcase
     end

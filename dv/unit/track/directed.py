@@ -83,13 +83,15 @@ class Tracker:
                 dr, da = abs(r - centre), abs(a - slot["angle"])
                 if dr <= p["gate_range"] and da <= p["gate_angle"]:
                     gated.add(d)
+                    inside = slot["start"] <= r <= slot["start"] + slot["span"] - 1
+                    if held >> i & 1 and not inside:
+                        continue
                     if i not in picks or dr + da < picks[i][0]:
                         picks[i] = (dr + da, d)
         owner = {}
         for i in sorted(picks):
             distance, d = picks[i]
-            rank = (held >> i & 1, distance)
-            if d not in owner or rank < (held >> owner[d] & 1, picks[owner[d]][0]):
+            if d not in owner or distance < picks[owner[d]][0]:
                 owner[d] = i
         assigned = {i: d for d, i in owner.items()}
         died = set()
@@ -113,8 +115,12 @@ class Tracker:
                         slot["state"] = LIVE
                 else:
                     slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0)
+        claims = []
         for d, (r, a) in enumerate(detections):
             if d in owner or d in gated:
+                continue
+            if any(abs(r - r_c) <= p["gate_range"] and abs(a - a_c) <= p["gate_angle"]
+                   for r_c, a_c in claims):
                 continue
             free = [i for i, slot in enumerate(slots) if slot["state"] == FREE]
             if not free:
@@ -124,6 +130,7 @@ class Tracker:
                         span=p["span"], angle=0, hits=1, misses=0)
             self.move(slot, r, a)
             slots[i] = slot
+            claims.append((r, a))
             if p["birth"] == 1 and i in died:
                 self.reborn[i] = True
         return detections
@@ -245,13 +252,22 @@ def cases(tracker_args):
                   110: steered(probe, [(0, 100)])}, 0))
     out.append(("birth inside a gate", base_params(gate_range=8, gate_angle=1), hops))
 
-    # A held slot gives a shared detection to a farther slot that is not held
+    # A held slot picks only inside its span, so a nearer held slot leaves a
+    # detection outside its span to a slot that is not held
     hops = [(power_with(bins, [(30, 40), (36, 40)]),
              {30: steered(probe, [(-1, 100)]), 36: steered(probe, [(-1, 100)])}, 0)]
     hops.append((power_with(bins, [(32, 40)]), {32: steered(probe, [(-1, 100)])}, 1))
+    hops.append((power_with(bins, [(30, 40)]), {30: steered(probe, [(-1, 100)])}, 1))
     hops.append((power_with(bins, [(33, 40)]), {33: steered(probe, [(-1, 100)])}, 3))
     hops.append((power_with(bins, [(33, 40)]), {33: steered(probe, [(-1, 100)])}, 0))
-    out.append(("held slot gives way", base_params(death=1, gate_range=8), hops))
+    out.append(("held slot picks inside its span", base_params(death=1, gate_range=4), hops))
+
+    # A newcomer's two body peaks start one track
+    hops = [(power_with(bins, [(80, 40), (85, 39), (110, 38)]),
+             {80: steered(probe, [(0, 100)]), 85: steered(probe, [(0, 100)]),
+              110: steered(probe, [(0, 100)])}, 0)] * 3
+    out.append(("two peaks of a newcomer", base_params(birth=3), hops))
+
     return out
 
 

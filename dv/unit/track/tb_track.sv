@@ -286,6 +286,8 @@ module tb_track #(
   int shadowed_seen = 0;
   int gated_births = 0;
   int below_min_range = 0;
+  int held_outside = 0;
+  int near_claims = 0;
 
   function automatic int round_away(input real value);
     return (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
@@ -439,6 +441,7 @@ module tb_track #(
     bit gated[16];
     bit assigned[S];
     int assigned_det[S];
+    det_t claims[$];
     foreach (died_now[i]) died_now[i] = 0;
     gate_r = cfg_field(cfg, HC_GATE_R_LSB, 8);
     gate_a = cfg_field(cfg, HC_GATE_A_LSB, 4);
@@ -462,14 +465,18 @@ module tb_track #(
         dr = abs_int(dets[j].bin - centre);
         da = abs_int(dets[j].angle - signed4(slot_model[i].angle));
         if (dr <= gate_r && da <= gate_a) gated[j] = 1;
+        if (held[i] && (dets[j].bin < slot_model[i].range_start ||
+                        dets[j].bin > slot_model[i].range_start + slot_model[i].span - 1)) begin
+          if (dr <= gate_r && da <= gate_a) held_outside++;
+          continue;
+        end
         if (dr <= gate_r && da <= gate_a && (pick[i] < 0 || dr + da < pick_dist[i])) begin
           pick[i] = j;
           pick_dist[i] = dr + da;
         end
       end
     end
-    // A detection picked by several slots goes to a slot that is not held, then
-    // to the nearest, then to the lower slot
+    // A detection picked by several slots goes to the nearest, then the lower slot
     for (int j = 0; j < 16; j++) begin
       int pickers;
       owner[j] = -1;
@@ -477,9 +484,7 @@ module tb_track #(
       for (int i = 0; i < S; i++)
       if (pick[i] == j) begin
         pickers++;
-        if (owner[j] < 0 || (!held[i] && held[owner[j]]) ||
-            (held[i] == held[owner[j]] && pick_dist[i] < pick_dist[owner[j]]))
-          owner[j] = i;
+        if (owner[j] < 0 || pick_dist[i] < pick_dist[owner[j]]) owner[j] = i;
       end
       if (pickers > 1) shared_seen++;
       taken[j] = owner[j] >= 0;
@@ -530,11 +535,26 @@ module tb_track #(
         end
       end
     end
-    // Births: unassigned detections outside every gate claim the lowest free tracked slots
+    // Births: unassigned detections outside every gate and away from this
+    // run's earlier claims take the lowest free tracked slots
+    claims.delete();
     foreach (dets[j]) begin
+      bit near;
       if (taken[j]) continue;
       if (gated[j]) begin
         gated_births++;
+        continue;
+      end
+      near = 1'b0;
+      foreach (claims[c])
+      if (abs_int(
+              dets[j].bin - claims[c].bin
+          ) <= gate_r && abs_int(
+              dets[j].angle - claims[c].angle
+          ) <= gate_a)
+        near = 1'b1;
+      if (near) begin
+        near_claims++;
         continue;
       end
       for (int i = 0; i < S; i++) begin
@@ -551,6 +571,7 @@ module tb_track #(
           slot_model[i].span = default_span;
           slot_model[i].range_start = (r_d - default_span / 2 < 0) ? 0 : r_d - default_span / 2;
           slot_model[i].angle = dets[j].angle & 15;
+          claims.push_back(dets[j]);
           break;
         end
       end
@@ -1032,10 +1053,13 @@ module tb_track #(
     $display(
         "%0d second angles, %0d shadowed slots, %0d births kept out by a gate, %0d peaks below the minimum range",
         second_angles, shadowed_seen, gated_births, below_min_range);
+    $display(
+        "%0d gated detections outside a held slot's span, %0d births kept out by an earlier claim",
+        held_outside, near_claims);
     if (det_count_seen == 0 || births_seen == 0 || deaths_seen == 0 || held_moves == 0 ||
         equal_peaks == 0 || tie_angles == 0 || (S > 2 && shared_seen == 0) ||
         second_angles == 0 || (S > 2 && shadowed_seen == 0) || gated_births == 0 ||
-        below_min_range == 0)
+        below_min_range == 0 || held_outside == 0 || near_claims == 0)
       fail("the tracker scenario missed one of its cases");
 
     if (releases != samples_sent)
