@@ -109,13 +109,17 @@ other kind is not excused.
        2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
    * - Shadowed slots that add no misses
      - Weakness
-     - A shadowed live slot adds no miss, so a slot whose own occupant has
-       gone stays live for as long as another slot wins a detection inside
-       its gate. It stands still meanwhile and dies ``DEATH`` runs after the
-       detection leaves its gate. Births inside gates are refused, which keeps
-       such slots rare, but a slot born on a second body part beyond the range
-       gate can become one. Found by reasoning; no test measures how long such
-       a slot lives.
+     - A shadowed live slot adds no miss and keeps picking the detection
+       nearest to it. When a weaker occupant walks into a stronger one's peak
+       at the same angle and out again, its frozen slot still picks the
+       stronger occupant's detection and is shadowed every run, and the
+       weaker occupant's own peak lies inside that slot's gate, so it claims
+       no slot. The weaker occupant is then not tracked again while the
+       stronger one stays within the gate, and the frozen slot does not die.
+       Found by a design review worked from the specification; no test
+       shows it. A second pick for shadowed slots among the detections left
+       over was tried in the model and made the small-build full-length
+       crossing swap its two tracks, so it is not in the specification.
    * - Angle resolution of the small build
      - Weakness
      - The four-channel angle step cannot separate two occupants about 1.4
