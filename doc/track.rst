@@ -149,8 +149,8 @@ occupants at different angles, random CFAR, detection, gate, birth and death
 settings and random held flags. The testbench compares the table after every
 swap with a model written from the specification, checks that the table
 changes only at the end of an ack cycle, and counts the channel-vector
-releases and their tags against the samples. It fails when the tracker runs see no
-detection, birth, death, held slot, pair of equal peaks, equal beam power,
+releases and their tags against the samples. It fails when the tracker runs
+see no detection, birth, death, held slot, pair of equal peaks, equal beam power,
 second angle, birth kept out by a gate or by an earlier claim, gated
 detection outside a held slot's span or peak below the minimum range, or
 (with more than two slots) no shared detection or shadowed slot.
