@@ -183,6 +183,10 @@ small build and, in parentheses, of the large build.
    * - Channel vectors of the detections in ``brk_track_angle``
      - 1,536 (3,072)
      - Under 4,096 bits
+   * - Beam powers of the last two detections in ``brk_track_angle``
+     - 768 (1,536)
+     - Under 4,096 bits. The second-angle pass reads three of them in one
+       cycle.
    * - Staged records of ``brk_event``
      - 652 (2,608)
      - Under 4,096 bits
