@@ -86,3 +86,25 @@ other kind is not excused.
      - Both are proved equivalent with SymbiYosys under an input rule (lane
        b follows lane a; the ramp spacing exceeds the tolerance by at least
        2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
+   * - Shadowed slots that add no misses
+     - Weakness
+     - A shadowed live slot adds no miss and keeps picking the detection
+       nearest to it. When a weaker occupant walks into a stronger one's peak
+       at the same angle and out again, its frozen slot still picks the
+       stronger occupant's detection and is shadowed every run, and the
+       weaker occupant's own peak lies inside that slot's gate, so it claims
+       no slot. The weaker occupant is then not tracked again while the
+       stronger one stays within the gate, and the frozen slot does not die.
+       Found by a design review worked from the specification; no test
+       shows it. A second pick for shadowed slots among the detections left
+       over was tried in the model and made the small-build full-length
+       crossing swap its two tracks, so it is not in the specification.
+   * - Angle resolution of the small build
+     - Weakness
+     - The four-channel angle step cannot separate two occupants about 1.4
+       angle bins apart in one range bin. Their beams merge into one peak
+       near angle 0 and there is no second local maximum, so only shadowing
+       keeps the second slot alive while they share the bin. In the
+       full-length crossing (``make model-full-length``) both tracks survive,
+       but each slot leaves its own walker for 11 to 18 hops around the
+       crossing.
