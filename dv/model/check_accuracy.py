@@ -166,9 +166,7 @@ def check_column(column, fill, ring, hann, failures, records):
         failures.append(f"{name}: column shift g - 2e + 52 = {shift} outside 0 to 12, "
                         f"Parseval not checked")
 
-    # Bins within 40 dB of the peak, on full columns only
-    if fill < 128:
-        return False
+    # Bins within 40 dB of the peak, on every column
     spectrum = np.abs(sp_fft.fft(c * hann)) ** 2
     reference = spectrum[(-VELOCITIES) % 128]
     measured = column["power"].astype(float) * 2.0 ** g
@@ -176,7 +174,7 @@ def check_column(column, fill, ring, hann, failures, records):
     if peak == 0:
         if measured.max() != 0:
             failures.append(f"{name}: zero input but a non-zero column")
-        return True
+        return
     checked = reference >= peak * 10 ** (-DB_WINDOW / 10)
     with np.errstate(divide="ignore"):
         error = np.abs(10 * np.log10(measured[checked]) - 10 * np.log10(reference[checked]))
@@ -184,7 +182,10 @@ def check_column(column, fill, ring, hann, failures, records):
         worst = int(VELOCITIES[checked][np.argmax(error)])
         failures.append(f"{name}: bin v={worst} off by {error.max():.3f} dB")
 
-    # Centroid and envelopes
+    # Centroid and envelopes, on full columns only because a partly filled column is never
+    # valid and reports none
+    if fill < 128:
+        return
     centroid, env10, env90 = float_features(reference)
     exact = feat.features(column["power"], g, True, dict(band0=(1, 0), band1=(1, 0), floor=0))
     if exact["total"] and column["power"].sum():
@@ -199,7 +200,7 @@ def check_column(column, fill, ring, hann, failures, records):
         beats = records.get((column["run"], hop, slot))
         if beats is None:
             failures.append(f"{name}: no record for a streamed column")
-            return True
+            return
         below = (beats[0] >> 49) & 1
         if not below:
             c16 = signed(beats[2], 12)
@@ -209,7 +210,6 @@ def check_column(column, fill, ring, hann, failures, records):
                                      ("record 90% envelope", r90, env90)):
                 if abs(got - want) > 1:
                     failures.append(f"{name}: {label} {got:.2f} against float64 {want:.2f}")
-    return True
 
 
 def main():
@@ -233,13 +233,13 @@ def main_for(case_dir):
         align_runs(ring, columns, records)
         hann = signal.get_window("hann", 128)
         print(f"accuracy: {len(columns)} columns from {case_dir}", flush=True)
-        full = 0
         fills = fill_counts(columns, records, ring)
         by_key = None if records is None else {(r, h, s): b for r, h, s, b in records}
         for column, fill in zip(columns, fills):
-            full += check_column(column, fill, ring, hann, failures, by_key)
-        print(f"accuracy: Parseval checked on {len(columns)} columns, spectrum and features "
-              f"on the {full} with a full ring (partly filled columns are not held to the dB target)")
+            check_column(column, fill, ring, hann, failures, by_key)
+        partial = sum(1 for fill in fills if fill < 128)
+        print(f"accuracy: Parseval and spectrum checked on {len(columns)} columns, features "
+              f"on the {len(columns) - partial} with a full ring")
         if records is None:
             print("accuracy: act_records.txt absent, reported features not checked")
     except ModelError as error:

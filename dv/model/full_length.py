@@ -243,7 +243,13 @@ def crossing_outcome(tracks, tables):
         kept = [pair for pair in sorted(history[first])
                 if all(pair in live for live, _ in tables[first:])]
         if not kept:
-            failures.append(f"{key}: its first track, born by hop {first}, dies before the end")
+            bare = [h for h in range(first, len(history)) if not history[h]]
+            deaths = []
+            for slot, gen in sorted(history[first]):
+                end = next(h for h in range(first, len(tables)) if (slot, gen) not in tables[h][0])
+                deaths.append(f"slot {slot} at hop {end}")
+            failures.append(f"{key}: every track on it at hop {first} dies before the end "
+                            f"({', '.join(deaths)}); it has no live slot at {len(bare)} later hops")
             continue
         pair = kept[0]
         chosen[key] = pair
