@@ -33,46 +33,40 @@ other kind is not excused.
      - Full-length falls and crossings run through the model
        (``make model-full-length``, outside ``make test`` for its run time),
        but the scenario set and its figures are not built.
-   * - Full-length crossing of two occupants
+   * - Full-length crossing of two occupants, large build
      - Weakness
-     - In both builds the tracker loses both walkers again and again with the
-       reset gates and a DEATH count of 8 (``make model-full-length``). The
-       RTL scenario ``test-top-large-trk-cross`` covers only about three bins
-       of closing.
-   * - Crossing over ten range bins, large build
-       (``test-top-large-trk-cross-long``)
-     - Failing test
-     - The RTL matches the model. The tracker keeps one detection for each
-       range peak, so while the two walkers share a peak (hops 13 to 20) only
-       the stronger one is detected, and the outbound walker's slot coasts and
-       dies. The case check needs one live slot generation on each walker
-       from hop 6 to hop 29.
-   * - Held slot with ``MAX_DET`` at its reset value
-       (``test-top-r2-held-miss``)
-     - Failing test
-     - The RTL matches the model. Slot 0 of this case is born on the residue
-       at range bin 0. With ``MAX_DET`` 8 that residue is detected again at
-       hop 8 and clears the slot's miss count, so the slot is still live at
-       hops 14 and 15, where the case expects its death.
-   * - Residue at range bin 0
+     - ``make model-full-length`` fails its crossing check in the large build.
+       The outbound walker always has a live slot on it, but the three slots
+       born on its body at hop 3 die at hops 309, 591 and 735, after later
+       slots have taken it over, so no one track lasts from birth to the end.
+       The small build passes, although at the crossing its slots leave their
+       own walkers for 11 and 14 hops (hops 443 to 470) before they return.
+   * - Envelopes of a flat cumulative spectrum
      - Weakness
-     - The lane mean is removed before the range window, so a moving
-       occupant leaves a varying residue at range bin 0 that the clutter
-       filter does not cancel. CFAR can detect it and a free slot can be born
-       on it. There is no minimum-range setting for the tracker. The tracker
-       scenarios keep MAX_DET near the number of occupants.
-   * - Accuracy of partly filled columns
-     - Weakness
-     - The 0.25 dB target is checked on columns whose ring holds a full
-       window. Partly filled columns are invalid and are held to the Parseval
-       bound only; held to the dB target as a trial, one 16-sample column of
-       ``test-top-large-eight-slots`` missed by 0.498 dB.
-   * - Fall entering the column window (``test-top-small-fall-entering``)
+     - Where the cumulative power of a column stays within a few parts in
+       10^4 of the 10% or 90% level over several bins, the envelope from the
+       specification's truncated sums can land several bins from float64.
+       Seen only on partly filled columns, which report no features
+       (``large_trk_cross_unequal`` hop 9, 10 against 3; ``small_fall_entering``
+       hop 5, 46 against 44) when the accuracy check's feature comparison
+       was tried on them.
+   * - Crossing of unequal occupants (``test-top-large-trk-cross-unequal``)
      - Failing test
-     - The RTL matches the model. A fall that starts at hop 10 puts its
-       energy into the newest samples of the window, under the outer taper.
-       The full columns of hops 10 and 11 miss the 0.25 dB target by 0.287 dB
-       (v = 18) and 0.394 dB (v = -61) against float64.
+     - The RTL matches the model, and the specification decides. While the
+       walkers share a range peak, the weaker walker's own bin lies within
+       ``PEAK`` (3) bins of the stronger one's peak, and its angle at that
+       peak stays below ``SECOND`` (4) sixteenths of the stronger one's, so
+       it has no detection for four tracker runs and its slot dies (hop 19).
+       The reset ``PEAK`` and ``SECOND`` are starting values that the
+       scenario set may move.
+   * - Held slot after a miss (``test-top-r2-held-miss``)
+     - Failing test
+     - The RTL matches the model. The case checks were drawn around a slot
+       born on the residue at range bin 0. With ``MAX_DET`` at 8 and the
+       detection rules of ``DETECT`` at their reset values, slot 0 follows
+       the faller itself, stays a candidate through hop 13 and does not die,
+       so the checks of hops 10, 11, 14 and 15 no longer apply. The case must
+       be drawn again for the present rules.
    * - Accuracy of energy only at the window edges
      - Weakness
      - Synthetic columns whose energy lies only under the outer taper of the

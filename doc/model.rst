@@ -67,15 +67,25 @@ header. It checks the following:
 * the column scale g against 2e + s - 52, with s recomputed from the
   transform input,
 * the Parseval bound of the specification on every column, with that shift,
-* every bin within 40 dB of the column peak within 0.25 dB, on columns whose
-  ring is full,
+* every bin within 40 dB of the column peak within 0.25 dB, on every column,
+  including those whose ring is only partly filled (the first seven hops of
+  a generation),
 * the centroid and both envelopes within one bin of the float64 values, for
-  the column and for the record of a valid column above the floor.
+  a column whose ring is full and for the record of a valid column above the
+  floor. A partly filled column is never valid, so it reports no features.
 
-Columns whose ring is only partly filled (the first seven hops of a
-generation) are held to the Parseval bound only. Their windowed input is
-small by construction, and bins 40 dB below such a peak can sit at the
-rounding floor of the windowed samples x(j).
+Case checks
+-----------
+
+``dv/model/checks/review.py`` holds the records that the testbench streamed
+(``act_records.txt``) to checks listed in the scenario file. Besides the
+field checks of the review cases, it has a crossing check and a
+minimum-range check (``dv/model/checks/tracks.py``). The crossing check
+places the plant's bodies at the time each hop's table is formed and needs
+one live tracked slot generation on each body at every hop of a window, on
+two different slots. The minimum-range check needs every live tracked slot
+centred at ``MIN_RANGE`` or above, and it reruns CFAR on the streamed hop
+power without ``MIN_RANGE`` to show that the case has a peak below it.
 
 Self-tests
 ----------
@@ -112,7 +122,10 @@ Self-tests
        a shared strobe and sample cycle, re-anchoring, overrun and the paced
        read-out (below)
    * - ``tracker``
-     - CA-CFAR peaks, detection angle, birth, following, holding and death
+     - Smallest-of CA-CFAR, ``MIN_RANGE`` (bins below it still train),
+       ``PEAK``, first and second angles with wrapped neighbours, two
+       detections from one range bin, birth, gated births, following,
+       holding, shadowing and death
    * - ``end-to-end``
      - Both builds on synthetic cases with manual slots, run time, the
        accuracy check on the model's own columns and its failure on a column
@@ -138,8 +151,9 @@ test that disagrees with one of them is resolved in the specification first.
   release cycle T_end(h) + L_DEC. ERROR is set by every error other than CLIP.
 * A slot that is not live has range start 0, span 1 and angle 0, as the
   specification says, and the beamformer writes its ring with these values.
-* Detections are numbered in order of falling power, the lower bin first. A
-  new tentative slot whose hit count of 1 reaches BIRTH is live at once.
+* Detections are numbered peak by peak, in order of falling power with the
+  lower bin first, and the first angle of a peak before its second. A new
+  tentative slot whose hit count of 1 reaches BIRTH is live at once.
 * A record of an invalid column carries zero energies and swing, as the
   features are neutral.
 * ``exp_status.txt`` holds the values at the last beat of the last record,

@@ -287,6 +287,12 @@ features run at least 9 hops.
      - 140,225
      - Reset during an acquisition, then an ``ID`` read whose setup phase is
        the first cycle after reset
+   * - ``top-small-fall-entering``
+     - 12
+     - 485,825
+     - A fall that starts at hop 10, so the full columns of hops 10 and 11
+       hold its energy in their newest 16 and 32 samples, under the taper
+       of the window. Registered in ``dv/tb/accuracy.mk``.
    * - ``top-large-eight-slots``
      - 9
      - 897,477
@@ -342,17 +348,22 @@ Tracker and large-build tests
 These tests run the tracker on walking, falling and crossing occupants and
 compare every record, column and ring sample with the model, as the other
 top-level tests do. They are registered in ``dv/tb/tracker.mk``. Every
-scenario sets ``TRACK_EN`` with its own ``MAX_DET``, ``BIRTH``, ``DEATH``,
-``DEFAULT_SPAN`` and ``GATE``, so births and deaths show in the records as
-changes of the live flag and the generation.
+scenario sets ``TRACK_EN`` with ``MAX_DET`` at its reset value of 8 and its
+own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and deaths
+show in the records as changes of the live flag and the generation.
+``DETECT`` stays at its reset value. Because the range window is applied
+after the mean is removed, a strong moving occupant leaves a small, changing
+residue at range bin 0, and the reset ``MIN_RANGE`` of 4 keeps CFAR off it.
 
-You should know one property of the data path before you read a tracker
-trace. The range window is applied after the mean is removed, so a strong
-moving occupant leaves a small, changing residue at range bin 0 that the
-clutter filter cannot cancel. It is detected as a peak 30 to 40 dB below the
-occupant. The scenarios keep ``MAX_DET`` near the number of occupants so
-that this peak takes a slot only when an occupant is missed, and several
-traces show it being born as a ghost occupant.
+The cases in the second group below also run case checks on the streamed
+records (``dv/model/checks/review.py``). A crossing check places each body of
+the scene at the time each hop's table is formed and needs one live tracked
+slot generation on each body at every hop of its window, on two different
+slots. A slot is on a body when its centre bin lies within two bins of the
+body's range extent (head to feet, which spans about 15 bins for a sensor
+above the occupant) and its angle within one bin of the chest's angle bin.
+The check also fails unless the chests pass each other in range within the
+window, by at least the closing the case asks for.
 
 .. list-table::
    :header-rows: 1
@@ -363,47 +374,78 @@ traces show it being born as a ghost occupant.
    * - ``top-trk-small-two``
      - 14
      - Two walkers born with BIRTH 2 at hop 2. One stops without breathing,
-       fades with ``CLUTTER`` 4 and dies at hop 7, and the freed slot is
-       taken by the bin 0 peak.
+       fades with ``CLUTTER`` 4 and dies at hop 8. The freed slot is born
+       again at hop 9 on a peak of the other walker's legs (bin 55), outside
+       that walker's range gate.
    * - ``top-trk-small-rebirth``
      - 23
-     - A slot with valid columns dies at hop 14 and is born again at hop 15
-       in the middle of its column window. Its columns stay invalid until
-       hop 22, a full window of the new generation.
+     - A slot with valid columns dies at hop 15 and is born again at hop 16
+       in the middle of its column window. Its columns stay invalid to the
+       end of the run, because the new generation never fills its ring.
    * - ``top-trk-small-reuse``
      - 23
      - As above with BIRTH 1, so the slot dies and is claimed again in one
-       tracker run. Its generation must advance, so the new occupant starts
-       with an empty ring, history and event state.
+       tracker run (hop 15). Its generation must advance, so the new
+       occupant starts with an empty ring, history and event state, and its
+       first valid column comes at hop 22.
    * - ``top-large-trk-occupants``
      - 11
-     - Four walkers, one of which stops and dies at hop 5. Five slots are
-       born at hops 2, 3 and 5.
+     - Four walkers, one of which stops and dies at hop 7. Six slots are born
+       at hop 2, two of them on the first walker's legs, and one of those
+       dies at hop 9.
    * - ``top-large-trk-cross``
      - 12
      - Two occupants at angle bins 3 and -3 walking toward each other in
-       range. Both tracks share range bin 81 from hop 3 and survive.
+       range share range bin 84 from hop 1. The range peak gives two
+       detections, so each occupant keeps its own track from hop 2.
    * - ``top-large-fall-held``
      - 20
-     - A forward fall followed by two tracked slots. Both become candidates
-       at hop 9 and are held. Their occupant leaves their range gates, so
-       they coast for ten hops with ``DEATH`` 2 and still reach the alarm
-       (hop 19).
+     - A forward fall followed by five tracked slots on parts of the body
+       from hop 1. Four become candidates at hop 9 and are held, and two of
+       them reach the alarm at hops 18 and 19.
    * - ``top-large-trk-eight-live``
      - 9
      - Six vibrating reflectors and two walkers keep all eight slots live
-       from hop 1, and the decision latency is checked on every hop.
+       from hop 1. Slot 7 dies on a reflector and is claimed by the second
+       walker in the same tracker run (hop 4). The decision latency is
+       checked on every hop.
    * - ``top-large-trk-tx1``
      - 11
      - A reflector approaching at 1.5 m/s in a manual and a tracked slot, so
        the TX1 correction uses a centroid of about 14 bins from hop 8.
 
-The tracker tests run in 15 to 55 s each. At the time of writing
-``top-trk-small-two``, ``top-trk-small-rebirth``, ``top-large-trk-occupants``
-and ``top-trk-small-reuse`` fail against the RTL. The first three show a
-tentative slot (BIRTH above 1) in the track table with its position instead
-of range start 0, span 1 and angle 0. The last shows a slot that died and was
-claimed in one tracker run keep its generation.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - What it checks
+   * - ``top-trk-small-cross``
+     - 34
+     - Two walkers at 2.5 m/s on radial paths at angle bins 1 and -1, whose
+       chests cross at range bin 64 at hop 17. The crossing check covers
+       hops 4 to 33 (12 bins of closing). ``FALL_SWING`` is 127, so no slot
+       is held.
+   * - ``top-large-trk-cross-long``
+     - 30
+     - The same at 3.0 m/s at angle bins 2 and -2, crossing at range bin 69
+       at hop 16. The check covers hops 4 to 29 (12.4 bins of closing).
+   * - ``top-large-trk-cross-unequal``
+     - 30
+     - As above with the inbound walker 20% more reflective, checked over
+       hops 6 to 29 (11.4 bins).
+   * - ``top-trk-small-min-range``
+     - 14
+     - A walker of reflectivity 2 at range bin 36. The check finds a CFAR
+       peak below ``MIN_RANGE`` in every hop when ``MIN_RANGE`` is left out,
+       and no tracked slot centred below it, with a tracked slot live in at
+       least ten hops.
+
+The checked cases took 48 to 85 s (small build) and 154 to 161 s (large
+build) each when run three at a time on the shared machine.
+``top-large-trk-cross-unequal`` fails its crossing check and is listed in the
+known issues: while the walkers share a range peak, the weaker walker has no
+detection of its own for four tracker runs and its slot dies.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -581,18 +623,26 @@ The RTL tests squeeze a fall into a few hops and use a stillness timer of
 two hops. ``dv/model/full_length.py`` runs forward and sideways falls and a
 crossing of two walkers at their real length through the model only, with
 the real ``STILL_HOPS`` of 3,125 and ``CAND_TIMEOUT`` of 625 and the
-thresholds set for the plant. A fall is a second of walking, a one-second
-fall and ten seconds lying still (about 3,900 hops), and the crossing lasts
-3 s. The script follows the model's hop loop with its own units, with ideal
-timing and no gaps, and synthesizes each hop's ramps in one array step. It
-prints, for each build and scenario, whether an alarm was raised and when,
-and for the crossing whether one generation of one slot followed each
-walker to the end.
+thresholds set for the plant, ``MAX_DET`` at 8 and ``DETECT`` at its reset
+value. A fall is a second of walking, a one-second fall and ten seconds lying
+still (about 3,900 hops), and the crossing lasts 3 s. The script follows the
+model's hop loop with its own units, with ideal timing and no gaps, and
+synthesizes each hop's ramps in one array step. It prints, for each build
+and scenario, whether an alarm was raised and when.
+
+The crossing is a pass or fail check, on the same placement of the bodies as
+the crossing check of the RTL cases. Each walker's first slot generations
+are those on its body at the first hop on which it is followed. At least one
+of them must stay live to the end, the two walkers must start on different
+slots, and at the end that generation must lie on its own walker unless its
+slot is held. The script also lists the hops at which that track is off its
+walker and not held. It ends with ``full-length: PASS`` or
+``full-length: FAIL`` and a matching exit status.
 
 Run it with ``make model-full-length`` or, for one case,
 ``python3 dv/model/full_length.py --build small --scenario crossing``. It is
-not part of ``make test`` because it takes far longer than two minutes. On
-a shared eight-core machine the small-build fall took 274 s and the crossing
-53 to 114 s, the large-build crossing took 349 s and a large-build fall
-731 s (the command of ``make model-full-length``, one build and scenario
-at a time).
+not part of ``make test`` because it takes far longer than two minutes. The
+crossing took 41 to 51 s (small build) and 144 to 210 s (large build) on the
+shared machine, one build and scenario at a time. The small-build crossing
+passes. The large-build crossing fails, as listed in the known issues. The
+falls were not run again after the tracker and column-scaling changes.
