@@ -6,7 +6,8 @@ from pathlib import Path
 
 import numpy as np
 
-from outputs import CheckError, read_lines
+from detections import hop_power
+from outputs import CheckError
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "plant"))
@@ -101,12 +102,6 @@ def crossing(spec, all_records, options, log):
     if all(kept) and not any(x[0] != y[0] for x, y in itertools.product(*kept)):
         failures.append(f"both occupants are followed by the same slot {sorted(kept[0])}")
     return failures
-
-
-def hop_power(case_dir):
-    """{hop: P(r) list} from the hop-power dump."""
-    return {int(words[0]): [int(w, 16) for w in words[1:]]
-            for words in read_lines(case_dir, "act_hp.txt")}
 
 
 def minimum_range(case_dir, all_records, options, log):
