@@ -152,7 +152,7 @@ class Pace:
         return self.hop_power_done[hop] + self.build.bins + params["guard"] + params["train"] + 21
 
     def features_done(self, hop):
-        return self.hop_v[hop] + 334 + 128 * self.build.slots
+        return self.hop_v[hop] + 465 + 128 * self.build.slots
 
     def table_ready(self, hop):
         if hop not in self.tracker_hops:
