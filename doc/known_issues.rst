@@ -39,8 +39,13 @@ other kind is not excused.
        The outbound walker always has a live slot on it, but the three slots
        born on its body at hop 3 die at hops 309, 591 and 735, after later
        slots have taken it over, so no one track lasts from birth to the end.
-       The small build passes, although at the crossing its slots leave their
-       own walkers for 11 and 14 hops (hops 443 to 470) before they return.
+       Slot 0 gains a miss every second hop, because the walker's detection
+       alternates between a bin that a nearer slot takes and a bin outside
+       its gate. Slot 3 keeps its position without misses up to hop 582, as a
+       held slot does, while the walker moves on, then coasts and dies. The
+       walk raises four fall candidates with ``FALL_SWING`` 15. The small
+       build passes, although at the crossing its slots leave their own
+       walkers for 11 and 14 hops (hops 443 to 470) before they return.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - Where the cumulative power of a column stays within a few parts in
