@@ -64,6 +64,13 @@ other kind is not excused.
        it has no detection for four tracker runs and its slot dies (hop 19).
        The reset ``PEAK`` and ``SECOND`` are starting values that the
        scenario set may move.
+   * - Fading held slot (``test-top-large-held-fade``)
+     - Failing test
+     - The RTL matches the model. The case's check that CFAR finds no peak in
+       the held slot's range gate over hops 11 to 17 fails at hops 11 to 15
+       (peaks at bins 81 and 85), because the smallest-of CFAR keeps
+       detecting the lying body longer than the pooled CFAR did. The case
+       needs CFAR settings or a body that fades under the present rules.
    * - Held slot after a miss (``test-top-r2-held-miss``)
      - Failing test
      - The RTL matches the model. The case checks were drawn around a slot

@@ -644,5 +644,7 @@ Run it with ``make model-full-length`` or, for one case,
 not part of ``make test`` because it takes far longer than two minutes. The
 crossing took 41 to 51 s (small build) and 144 to 210 s (large build) on the
 shared machine, one build and scenario at a time. The small-build crossing
-passes. The large-build crossing fails, as listed in the known issues. The
-falls were not run again after the tracker and column-scaling changes.
+passes. The large-build crossing fails, as listed in the known issues. With
+the present tracker and column scaling, the small-build forward fall alarmed
+at hop 3,577 (first candidate at hop 407, 610 s) and the sideways fall at
+hop 3,699 (first candidate at hop 525, 599 s).

@@ -46,7 +46,7 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Cells, macros included | 183,413 (29 macros) | 239,636 (87 macros) | | same |
 | Registers | 47,427 | 57,055 | | same |
 | Area, macros included | 36,912 um² | 61,394 um² | | same |
-| Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every full column of every top-level test | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
+| Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
 | RTL line and branch coverage | 99.7% and 99.3% | 97.1% and 96.7% | 90% | `make coverage` |
 
