@@ -441,7 +441,7 @@ window, by at least the closing the case asks for.
        and no tracked slot centred below it, with a tracked slot live in at
        least ten hops.
 
-The checked cases took 48 to 85 s (small build) and 154 to 161 s (large
+The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
 build) each when run three at a time on the shared machine.
 ``top-large-trk-cross-unequal`` fails its crossing check and is listed in the
 known issues: while the walkers share a range peak, the weaker walker has no
