@@ -120,6 +120,10 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
             da = abs(a_d - slot.angle)
             if dr <= p["gate_range"] and da <= p["gate_angle"]:
                 gated.add(d)
+
+                # A held slot picks only inside its span, where its occupant lies still
+                if held[i] and not slot.range_start <= r_d <= slot.range_start + slot.span - 1:
+                    continue
                 if best is None or dr + da < best[0]:
                     best = (dr + da, d)
         if best is not None:
@@ -158,13 +162,18 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
         else:
             slot.kind = FREE
 
-    # Detections outside every gate claim free tracked slots
+    # Detections outside every gate and away from this run's claims take free tracked slots
+    claims = []
     for d, (r_d, a_d) in enumerate(detections):
         if d in owner or d in gated:
+            continue
+        if any(abs(r_d - r_c) <= p["gate_range"] and abs(a_d - a_c) <= p["gate_angle"]
+               for r_c, a_c in claims):
             continue
         free = [i for i, slot in enumerate(slots) if tracked[i] and slot.kind == FREE]
         if not free:
             break
+        claims.append((r_d, a_d))
         slot = slots[free[0]]
         slot.claimed = True
         slot.kind = TENTATIVE

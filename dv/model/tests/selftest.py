@@ -683,6 +683,25 @@ def test_tracker():
     check((shadow[1].range_start, shadow[1].misses) == (21, 0), "the nearer slot takes the detection")
     check(shadow[2].kind == "free", "the shared detection claimed a slot")
 
+    step("a held slot picks only inside its span")
+    held_slots = [track.TrackSlot() for _ in range(3)]
+    held_slots[0].kind, held_slots[0].range_start, held_slots[0].span = "live", 20, 4
+    power, y_re, y_im = scene([(26, 50000, 0)])
+    track.track_hop(held_slots, [True] * 3, [1, 0, 0], power, y_re, y_im, steer, p)
+    check((held_slots[0].kind, held_slots[0].range_start, held_slots[0].misses) == ("live", 20, 0),
+          "held slot took a detection outside its span")
+    check(held_slots[1].kind == "free", "a detection in a held slot's gate claimed a slot")
+    power, y_re, y_im = scene([(23, 50000, 0)])
+    track.track_hop(held_slots, [True] * 3, [0, 0, 0], power, y_re, y_im, steer, dict(p, death=1))
+    check(held_slots[0].range_start == 21, "the slot, no longer held, moves to its detection")
+
+    step("a birth is refused within the gates of this run's earlier claims")
+    fresh = [track.TrackSlot() for _ in range(4)]
+    power, y_re, y_im = scene([(40, 90000, 1), (46, 50000, 1), (52, 40000, -3)])
+    track.track_hop(fresh, [True] * 4, [0] * 4, power, y_re, y_im, steer, p)
+    centres = sorted(slot.range_start + slot.span // 2 for slot in fresh if slot.kind != "free")
+    check(centres == [40, 52], f"claims at {centres}")
+
     step("coasting live slots die after DEATH misses")
     power, y_re, y_im = scene([])
     for hop in range(3):
