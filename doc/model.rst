@@ -124,8 +124,9 @@ Self-tests
    * - ``tracker``
      - Smallest-of CA-CFAR, ``MIN_RANGE`` (bins below it still train),
        ``PEAK``, first and second angles with wrapped neighbours, two
-       detections from one range bin, birth, gated births, following,
-       holding, shadowing and death
+       detections from one range bin, birth, gated births, births refused
+       near the run's earlier claims, following, holding, a held slot's
+       pick inside its span, shadowing and death
    * - ``end-to-end``
      - Both builds on synthetic cases with manual slots, run time, the
        accuracy check on the model's own columns and its failure on a column

@@ -390,9 +390,9 @@ window, by at least the closing the case asks for.
        first valid column comes at hop 22.
    * - ``top-large-trk-occupants``
      - 11
-     - Four walkers, one of which stops and dies at hop 7. Six slots are born
-       at hop 2, two of them on the first walker's legs, and one of those
-       dies at hop 9.
+     - Four walkers, one of which stops and dies at hop 7. Five slots are
+       born at hop 2 and one at hop 3, two of them on the first walker's
+       legs, and the later one dies at hop 9.
    * - ``top-large-trk-cross``
      - 12
      - Two occupants at angle bins 3 and -3 walking toward each other in
@@ -400,9 +400,9 @@ window, by at least the closing the case asks for.
        detections, so each occupant keeps its own track from hop 2.
    * - ``top-large-fall-held``
      - 20
-     - A forward fall followed by five tracked slots on parts of the body
-       from hop 1. Four become candidates at hop 9 and are held, and two of
-       them reach the alarm at hops 18 and 19.
+     - A forward fall followed by four tracked slots on parts of the body
+       from hop 1 and a fifth from hop 3. Three become candidates at hop 9
+       and are held, and two of them reach the alarm at hops 18 and 19.
    * - ``top-large-trk-eight-live``
      - 9
      - Six vibrating reflectors and two walkers keep all eight slots live
