@@ -33,19 +33,6 @@ other kind is not excused.
      - Full-length falls and crossings run through the model
        (``make model-full-length``, outside ``make test`` for its run time),
        but the scenario set and its figures are not built.
-   * - Full-length crossing of two occupants, large build
-     - Weakness
-     - ``make model-full-length`` fails its crossing check in the large build.
-       The outbound walker always has a live slot on it, but the three slots
-       born on its body at hop 3 die at hops 309, 591 and 735, after later
-       slots have taken it over, so no one track lasts from birth to the end.
-       Slot 0 gains a miss every second hop, because the walker's detection
-       alternates between a bin that a nearer slot takes and a bin outside
-       its gate. Slot 3 keeps its position without misses up to hop 582, as a
-       held slot does, while the walker moves on, then coasts and dies. The
-       walk raises four fall candidates with ``FALL_SWING`` 15. The small
-       build passes, although at the crossing its slots leave their own
-       walkers for 11 and 14 hops (hops 443 to 470) before they return.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - Where the cumulative power of a column stays within a few parts in

@@ -642,9 +642,12 @@ walker and not held. It ends with ``full-length: PASS`` or
 Run it with ``make model-full-length`` or, for one case,
 ``python3 dv/model/full_length.py --build small --scenario crossing``. It is
 not part of ``make test`` because it takes far longer than two minutes. The
-crossing took 41 to 51 s (small build) and 144 to 210 s (large build) on the
-shared machine, one build and scenario at a time. The small-build crossing
-passes. The large-build crossing fails, as listed in the known issues. With
+crossing took 41 to 151 s (small build) and 144 to 642 s (large build) on
+the shared machine, one build and scenario at a time. With the present
+tracker rules the crossing passes in both builds (large build: 15 births and
+7 deaths in all, none of them of a walker's first track). In the small build
+each slot leaves its own walker for 18 and 14 hops around the crossing (hops
+443 to 470) and returns. With
 the present tracker and column scaling, the small-build forward fall alarmed
 at hop 3,577 (first candidate at hop 407, 610 s) and the sideways fall at
 hop 3,699 (first candidate at hop 525, 599 s).
