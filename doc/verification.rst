@@ -649,5 +649,8 @@ tracker rules the crossing passes in both builds (large build: 15 births and
 each slot leaves its own walker for 18 and 14 hops around the crossing (hops
 443 to 470) and returns. With
 the present tracker and column scaling, the small-build forward fall alarmed
-at hop 3,577 (first candidate at hop 407, 610 s) and the sideways fall at
-hop 3,699 (first candidate at hop 525, 599 s).
+at hop 3,577 (first candidate at hop 407, 142 to 610 s) and the sideways
+fall at hop 3,699 (first candidate at hop 525, 143 to 599 s). In the large
+build the forward fall alarmed at hop 3,573 (first candidate at hop 406,
+452 s) and the sideways fall at hop 3,696 (first candidate at hop 512,
+450 s).
