@@ -149,7 +149,7 @@ class Pace:
     # Tracker and feature times
     def detector_end(self, hop):
         params = self.hop_set(hop).per_hop()
-        return self.hop_power_done[hop] + self.build.bins + params["guard"] + params["train"] + 21
+        return self.hop_power_done[hop] + self.build.bins + max(params["guard"] + params["train"], 7) + 18
 
     def features_done(self, hop):
         return self.hop_v[hop] + 465 + 128 * self.build.slots
@@ -157,7 +157,7 @@ class Pace:
     def table_ready(self, hop):
         if hop not in self.tracker_hops:
             return 0
-        return self.features_done(hop) + 9 * self.build.slots + 16
+        return self.features_done(hop) + 17 * self.build.slots + 40
 
     def swap(self, hop):
         return self.b.get(16 * hop)
