@@ -552,21 +552,21 @@ def test_timeline():
 
     step("paced read-out: the tracker's angle reads hold the last sample of a hop")
     tracker = dict(track_en=1, guard=7, train=15, max_det=8)
-    for peaks, release in ((3, 46362), (0, 46348)):
+    for peaks, release in ((3, 46359), (0, 46345)):
         pace, add = pace_feed("small", tracker, peaks)
         for k in range(16):
             add(k, 100 + 3000 * k, False)
-        # V = 46267, P = 46174, Q = P + B + GUARD + TRAIN + 21, G = max(V, Q) + 1
+        # V = 46267, P = 46174, Q = P + B + max(GUARD + TRAIN, 7) + 18, G = max(V, Q) + 1
         check(pace.release(15) == release, f"{peaks} peaks: release {pace.release(15)}")
         admit = add(16, 46000, False)
         check(admit == release, f"{peaks} peaks: hop 1 admitted at {admit}")
         # Add the three cycles of the swap to the first sample of hop 1
         check(pace.b[16] == admit + 1061 + 4, f"{peaks} peaks: b of hop 1 {pace.b[16]}")
-        check(pace.table_ready(0) == pace.features_done(0) + 18 + 16,
+        check(pace.table_ready(0) == pace.features_done(0) + 34 + 40,
               f"table ready {pace.table_ready(0)}")
 
     # Check F(0), the last feature set of hop 0
-    check(pace.features_done(0) == 46267 + 334 + 256, f"features {pace.features_done(0)}")
+    check(pace.features_done(0) == 46267 + 465 + 256, f"features {pace.features_done(0)}")
 
 
 # Tracker
