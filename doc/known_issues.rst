@@ -33,25 +33,39 @@ other kind is not excused.
      - Full-length falls and crossings run through the model
        (``make model-full-length``, outside ``make test`` for its run time),
        but the scenario set and its figures are not built.
-   * - Full-length crossing of two occupants
+   * - Envelopes of a flat cumulative spectrum
      - Weakness
-     - In both builds the tracker loses both walkers again and again with the
-       reset gates and a DEATH count of 8 (``make model-full-length``). The
-       RTL scenario ``test-top-large-trk-cross`` covers only about three bins
-       of closing.
-   * - Residue at range bin 0
-     - Weakness
-     - The lane mean is removed before the range window, so a moving
-       occupant leaves a varying residue at range bin 0 that the clutter
-       filter does not cancel. CFAR can detect it and a free slot can be born
-       on it. There is no minimum-range setting for the tracker. The tracker
-       scenarios keep MAX_DET near the number of occupants.
-   * - Accuracy of partly filled columns
-     - Weakness
-     - The 0.25 dB target is checked on columns whose ring holds a full
-       window. Partly filled columns are invalid and are held to the Parseval
-       bound only; held to the dB target as a trial, one 16-sample column of
-       ``test-top-large-eight-slots`` missed by 0.498 dB.
+     - Where the cumulative power of a column stays within a few parts in
+       10^4 of the 10% or 90% level over several bins, the envelope from the
+       specification's truncated sums can land several bins from float64.
+       Seen only on partly filled columns, which report no features
+       (``large_trk_cross_unequal`` hop 9, 10 against 3; ``small_fall_entering``
+       hop 5, 46 against 44) when the accuracy check's feature comparison
+       was tried on them.
+   * - Crossing of unequal occupants (``test-top-large-trk-cross-unequal``)
+     - Failing test
+     - The RTL matches the model, and the specification decides. While the
+       walkers share a range peak, the weaker walker's own bin lies within
+       ``PEAK`` (3) bins of the stronger one's peak, and its angle at that
+       peak stays below ``SECOND`` (4) sixteenths of the stronger one's, so
+       it has no detection for four tracker runs and its slot dies (hop 19).
+       The reset ``PEAK`` and ``SECOND`` are starting values that the
+       scenario set may move.
+   * - Fading held slot (``test-top-large-held-fade``)
+     - Failing test
+     - The RTL matches the model. The case's check that CFAR finds no peak in
+       the held slot's range gate over hops 11 to 17 fails at hops 11 to 15
+       (peaks at bins 81 and 85), because the smallest-of CFAR keeps
+       detecting the lying body longer than the pooled CFAR did. The case
+       needs CFAR settings or a body that fades under the present rules.
+   * - Held slot after a miss (``test-top-r2-held-miss``)
+     - Failing test
+     - The RTL matches the model. The case checks were drawn around a slot
+       born on the residue at range bin 0. With ``MAX_DET`` at 8 and the
+       detection rules of ``DETECT`` at their reset values, slot 0 follows
+       the faller itself, stays a candidate through hop 13 and does not die,
+       so the checks of hops 10, 11, 14 and 15 no longer apply. The case must
+       be drawn again for the present rules.
    * - Accuracy of energy only at the window edges
      - Weakness
      - Synthetic columns whose energy lies only under the outer taper of the

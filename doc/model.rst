@@ -60,22 +60,32 @@ The check reads ``act_ring.txt`` and ``act_columns.txt`` (and
 ``act_records.txt`` if present). It rebuilds each column's input from the
 ring, derives the fill count from the generation in the column headers, and
 compares the column with SciPy's periodic Hann window and a float64 DFT. The
-exponent e is recomputed from the largest ring sample of the column window,
-and the column shift is taken as s = g - 2e from the column scale g in the
+exponent e is recomputed from the windowed samples of the ring, and the
+column shift is taken as s = g - 2e + 52 from the column scale g in the
 header. It checks the following:
 
-* the column scale g against 2e + s, with s recomputed from the windowed
-  input,
+* the column scale g against 2e + s - 52, with s recomputed from the
+  transform input,
 * the Parseval bound of the specification on every column, with that shift,
-* every bin within 40 dB of the column peak within 0.25 dB, on columns whose
-  ring is full,
+* every bin within 40 dB of the column peak within 0.25 dB, on every column,
+  including those whose ring is only partly filled (the first seven hops of
+  a generation),
 * the centroid and both envelopes within one bin of the float64 values, for
-  the column and for the record of a valid column above the floor.
+  a column whose ring is full and for the record of a valid column above the
+  floor. A partly filled column is never valid, so it reports no features.
 
-Columns whose ring is only partly filled (the first seven hops of a
-generation) are held to the Parseval bound only. Their windowed input is
-small by construction, and bins 40 dB below such a peak can sit at the
-rounding floor of the windowed samples x(j).
+Case checks
+-----------
+
+``dv/model/checks/review.py`` holds the records that the testbench streamed
+(``act_records.txt``) to checks listed in the scenario file. Besides the
+field checks of the review cases, it has a crossing check and a
+minimum-range check (``dv/model/checks/tracks.py``). The crossing check
+places the plant's bodies at the time each hop's table is formed and needs
+one live tracked slot generation on each body at every hop of a window, on
+two different slots. The minimum-range check needs every live tracked slot
+centred at ``MIN_RANGE`` or above, and it reruns CFAR on the streamed hop
+power without ``MIN_RANGE`` to show that the case has a peak below it.
 
 Self-tests
 ----------
@@ -92,13 +102,15 @@ Self-tests
      - F_M against a plain recursive implementation (exactly) and numpy.fft
        (within the rounding), the constant tables, ingest and lane separation
    * - ``parseval``
-     - The column shift and the Parseval bound on 600 random columns over
-       every exponent and every reachable shift (0 to 13, because a
-       full-scale input gives E_in below 2^37), and the column scale 2e + s
-       against a float64 DFT
+     - The floating column window, the column shift and the Parseval bound
+       on 600 random columns over every reachable shift (0, and 3 to 12,
+       because a column that is not all zero has a transform input part of
+       at least 2^13 and E_in stays below 2^36), the column scale
+       2e + s - 52 against a float64 DFT, and 200 bursts in the newest
+       samples within 0.25 dB of float64
    * - ``energy``
-     - Energy codes of known values, their monotonicity in Q 2^g (where
-       p + g + 17 is not negative) and their invariance when a factor of two
+     - Energy codes of known values, the code 0 below the lowest level,
+       their monotonicity in Q 2^g and their invariance when a factor of two
        moves between Q and g
    * - ``event``
      - Every row of the event table
@@ -110,7 +122,11 @@ Self-tests
        a shared strobe and sample cycle, re-anchoring, overrun and the paced
        read-out (below)
    * - ``tracker``
-     - CA-CFAR peaks, detection angle, birth, following, holding and death
+     - Smallest-of CA-CFAR, ``MIN_RANGE`` (bins below it still train),
+       ``PEAK``, first and second angles with wrapped neighbours, two
+       detections from one range bin, birth, gated births, births refused
+       near the run's earlier claims, following, holding, a held slot's
+       pick inside its span, shadowing and death
    * - ``end-to-end``
      - Both builds on synthetic cases with manual slots, run time, the
        accuracy check on the model's own columns and its failure on a column
@@ -136,8 +152,9 @@ test that disagrees with one of them is resolved in the specification first.
   release cycle T_end(h) + L_DEC. ERROR is set by every error other than CLIP.
 * A slot that is not live has range start 0, span 1 and angle 0, as the
   specification says, and the beamformer writes its ring with these values.
-* Detections are numbered in order of falling power, the lower bin first. A
-  new tentative slot whose hit count of 1 reaches BIRTH is live at once.
+* Detections are numbered peak by peak, in order of falling power with the
+  lower bin first, and the first angle of a peak before its second. A new
+  tentative slot whose hit count of 1 reaches BIRTH is live at once.
 * A record of an invalid column carries zero energies and swing, as the
   features are neutral.
 * ``exp_status.txt`` holds the values at the last beat of the last record,

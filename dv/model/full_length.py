@@ -11,6 +11,7 @@ import numpy as np
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "plant"))
+sys.path.insert(0, str(HERE / "checks"))
 
 import event  # noqa: E402
 import feat  # noqa: E402
@@ -25,15 +26,16 @@ from rfft import range_profiles  # noqa: E402
 from track import TrackSlot, track_hop  # noqa: E402
 
 from frontend import (ADC_MAX, ADC_MIN, LIGHT_SPEED, SAMPLE_RATE,  # noqa: E402
-                      SENSOR_HEIGHT, SWEEP_HZ, WAVELENGTH, FrontEnd, angle_bin, range_bin)
+                      SENSOR_HEIGHT, SLOW_TIME_PERIOD, SWEEP_HZ, WAVELENGTH, FrontEnd)
 from make_case import Scene  # noqa: E402
 from registers import address, encode  # noqa: E402
+from tracks import occupant_place  # noqa: E402
 
 HOP_SECONDS = 16 * 200e-6
 
 # Thresholds set for the plant, with the real stillness and candidate timers
 REGISTERS = [
-    ("TRACK", {"track_en": 1, "max_det": 4, "birth": 3, "death": 8, "default_span": 8}),
+    ("TRACK", {"track_en": 1, "max_det": 8, "birth": 3, "death": 8, "default_span": 8}),
     ("CLUTTER", 5),
     ("MOTION", {"on": 0x7000, "off": 0x6E00}),
     ("STILL", {"enter": 0x6C00, "exit": 0x7000}),
@@ -111,10 +113,6 @@ class Holder:
         self.generations = [0] * build.slots
 
 
-def chest(body, t):
-    return [p for p in body.points(t) if p[0].endswith("chest")][0][1]
-
-
 def run_scenario(build_name, name, spec, hop_limit, seed):
     build = Build(build_name)
     shadow = ShadowSet(build)
@@ -140,6 +138,7 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
     table = None
     alarms, candidates, births, deaths = [], [], 0, 0
     tracks = {}
+    tables = []
 
     for h in range(hops):
         # Synthesize and range-process the hop's ramps
@@ -174,8 +173,6 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
                     elif table[i].live:
                         deaths += 1
             table = new_table
-        for s in state:
-            s.maxima.append(0)
 
         # Beamform, then one column, feature set and decision per slot
         for i, entry in enumerate(table):
@@ -185,16 +182,14 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
             ring_re[i] = np.concatenate([ring_re[i, 16:], q_re])
             ring_im[i] = np.concatenate([ring_im[i, 16:], q_im])
             s.fill = min(128, s.fill + 16)
-            s.maxima[-1] = int(max(np.abs(q_re).max(), np.abs(q_im).max()))
             c_re = ring_re[i].copy()
             c_im = ring_im[i].copy()
             c_re[:128 - s.fill] = 0
             c_im[:128 - s.fill] = 0
-            e = stft.exponent(s.maxima)
-            column_fft, shift, _ = stft.column(c_re, c_im, e)
+            column_fft, e, shift, _ = stft.column(c_re, c_im)
             column = stft.velocity_order(column_fft)
             valid = int(entry.live and s.fill == 128)
-            f = feat.features(column, 2 * e + shift, valid, params)
+            f = feat.features(column, stft.scale(e, shift), valid, params)
             if not valid:
                 continue
             s.history = [f["entry"]] + s.history[:15]
@@ -212,29 +207,71 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
         tracked = [not cfg["manual"] for cfg in params["slots"]]
         track_hop(holder.tracker, tracked, held, power, y_re[-1], y_im[-1], steer, params)
 
-        # Note which live slot follows each occupant
-        seconds = (h + 1) * HOP_SECONDS
+        # Note which live tracked slots lie on each occupant, at the time the table was formed
+        seconds = (16 * h - 1) * SLOW_TIME_PERIOD
         for body in scene.bodies:
-            position = chest(body, seconds)
-            centre, angle = range_bin(position), angle_bin(position, build.channels)
+            _, nearest, farthest, angle = occupant_place(body, seconds, build.channels)
             near = {(i, entry.generation) for i, entry in enumerate(table)
-                    if entry.live and abs(entry.range_start + entry.span // 2 - centre)
-                    <= params["gate_range"] and abs(entry.angle - angle) <= params["gate_angle"]}
+                    if entry.live and not entry.manual
+                    and nearest - 2 <= entry.range_start + entry.span // 2 <= farthest + 2
+                    and abs(entry.angle - angle) <= 1}
             tracks.setdefault(body.key, []).append(near)
+        tables.append(({(i, entry.generation) for i, entry in enumerate(table) if entry.live},
+                       {i for i, s in enumerate(state) if s.state in event.HELD_STATES}))
 
         if h % 250 == 249:
             print(f"full-length: {build_name} {name}: hop {h + 1} of {hops}, "
                   f"{len(candidates)} candidates, {len(alarms)} alarms", flush=True)
     return dict(hops=hops, alarms=alarms, candidates=candidates, births=births, deaths=deaths,
-                tracks=tracks)
+                tracks=tracks, tables=tables)
 
 
-def survived(history):
-    """A track survives when a slot generation that follows the occupant when it is first
-    followed still follows it at the end. A death in between would have advanced the
-    generation."""
-    followed = [near for near in history if near]
-    return bool(followed) and bool(followed[0] & history[-1])
+def crossing_outcome(tracks, tables):
+    """Failures of a crossing, and the hops at which a live track left its occupant.
+
+    The slot generation that first follows an occupant must stay live to the
+    end, the two occupants must start on different slots, and at the end each
+    generation must lie on its own occupant unless the slot is held, because a
+    held slot keeps its position.
+    """
+    failures, strays, chosen = [], {}, {}
+    for key, history in tracks.items():
+        first = next((h for h, near in enumerate(history) if near), None)
+        if first is None:
+            failures.append(f"{key} never followed")
+            continue
+        kept = [pair for pair in sorted(history[first])
+                if all(pair in live for live, _ in tables[first:])]
+        if not kept:
+            bare = [h for h in range(first, len(history)) if not history[h]]
+            deaths = []
+            for slot, gen in sorted(history[first]):
+                end = next(h for h in range(first, len(tables)) if (slot, gen) not in tables[h][0])
+                deaths.append(f"slot {slot} at hop {end}")
+            failures.append(f"{key}: every track on it at hop {first} dies before the end "
+                            f"({', '.join(deaths)}); it has no live slot at {len(bare)} later hops")
+            continue
+        pair = kept[0]
+        chosen[key] = pair
+        strays[key] = [h for h in range(first, len(history))
+                       if pair not in history[h] and pair[0] not in tables[h][1]]
+        if strays[key] and strays[key][-1] == len(history) - 1:
+            failures.append(f"{key}: slot {pair[0]} is off the occupant at the end")
+    slots = [pair[0] for pair in chosen.values()]
+    if len(slots) == 2 and slots[0] == slots[1]:
+        failures.append(f"both occupants start on slot {slots[0]}")
+    return failures, strays, chosen
+
+
+def hop_ranges(hops):
+    """Hop numbers written as runs, such as 443-453, 468."""
+    runs = []
+    for h in hops:
+        if runs and h == runs[-1][1] + 1:
+            runs[-1][1] = h
+        else:
+            runs.append([h, h])
+    return ", ".join(f"{a}-{b}" if b > a else f"{a}" for a, b in runs)
 
 
 def main():
@@ -248,6 +285,7 @@ def main():
     builds = ["small", "large"] if args.build == "both" else [args.build]
     names = sorted(SCENARIOS) if args.scenario == "all" else [args.scenario]
     total = time.time()
+    failures = []
     for build_name in builds:
         for name in names:
             start = time.time()
@@ -263,12 +301,24 @@ def main():
                 outcome += (f", first candidate at hop {first_candidate[0]}" if first_candidate
                             else ", no candidate")
             else:
-                kept = {key: survived(history) for key, history in result["tracks"].items()}
-                outcome = ("both tracks survive" if all(kept.values()) else
-                           "lost: " + ", ".join(key for key, ok in kept.items() if not ok))
+                found, strays, chosen = crossing_outcome(result["tracks"], result["tables"])
+                for key, hops in strays.items():
+                    if hops:
+                        print(f"full-length: {build_name} {name}: {key}'s slot {chosen[key][0]} is "
+                              f"off {key} and not held at {len(hops)} hops ({hop_ranges(hops)})",
+                              flush=True)
+                if found:
+                    outcome = "FAIL, " + "; ".join(found)
+                    failures.append(f"{build_name} {name}")
+                else:
+                    outcome = "both tracks live from birth to the end"
                 outcome += f", {len(result['alarms'])} alarms"
             print(f"full-length: {build_name} {name}: {outcome} ({summary})", flush=True)
     print(f"full-length: done in {time.time() - total:.0f} s")
+    if failures:
+        print("full-length: FAIL: crossing tracks lost in " + ", ".join(failures))
+        return 1
+    print("full-length: PASS")
     return 0
 
 

@@ -92,40 +92,60 @@ def test_fft():
 
 def test_parseval():
     rng = np.random.default_rng(11)
-    step("Parseval bound on 600 random columns over every exponent and shift")
+    step("window in floating form: 16-bit mantissas and exponents 0 to 11")
+    mantissa, exponent = stft.WINDOW_MANTISSA, stft.WINDOW_EXPONENT
+    check(mantissa[0] == 0 and exponent[0] == 0, "window entry 0")
+    check(np.all((mantissa[1:] >= 32768) & (mantissa[1:] <= 65535)), "mantissa outside 16 bits")
+    check(exponent.min() == 0 and exponent.max() == 11, "exponents outside 0 to 11")
+    hann = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(128) / 128)
+    relative = np.abs(mantissa[1:] * 2.0 ** -(15 + exponent[1:]) / hann[1:] - 1)
+    check(relative.max() < 2.0 ** -15, f"window off by {relative.max():.2e} relative")
+
+    step("Parseval bound on 600 random columns over every reachable shift")
     worst = 0.0
     shifts = set()
     for trial in range(600):
-        e = int(rng.integers(-15, 10))
+        level = int(rng.integers(0, 24))
         kind = trial % 6
         t = np.arange(128)
+        top = (1 << level) - 1
         if kind == 0:
-            c = rng.integers(-(1 << 23), 1 << 23, (2, 128))
+            c = rng.integers(-top - 1, top + 1, (2, 128))
         elif kind == 1:
-            amp = 2.0 ** (rng.uniform(0, 15) + e)
+            amp = 2.0 ** rng.uniform(max(0, level - 1), level)
             phase = 2 * np.pi * rng.uniform(-0.5, 0.5) * t
             c = np.stack([amp * np.cos(phase), amp * np.sin(phase)]).astype(np.int64)
         elif kind == 2:
             c = np.zeros((2, 128), dtype=np.int64)
-            c[:, rng.integers(0, 128)] = rng.integers(-(1 << 20), 1 << 20, 2)
+            c[:, rng.integers(0, 128)] = rng.integers(-top - 1, top + 1, 2)
         elif kind == 3:
             c = rng.integers(-3, 4, (2, 128))
         elif kind == 4:
             # Put the energy under the taper of the window
-            amp = 2.0 ** (rng.uniform(4, 15) + e)
+            amp = 2.0 ** rng.uniform(max(0, level - 1), level)
             edge = np.minimum(t, 127 - t) < 12
             c = np.stack([amp * edge * np.cos(0.7 * t), amp * edge * np.sin(0.7 * t)]).astype(np.int64)
-        else:
+        elif trial % 12 == 5:
             sign = rng.choice([-1, 1], (2, 128))
-            c = sign * (2 ** (15 + e) - int(rng.integers(0, 3)))
-        limit = (1 << (15 + e)) - 1 if e > -15 else 0
-        c = np.clip(c, -limit - 1, limit) if e <= 0 else np.clip(c, -(1 << 23), (1 << 23) - 1)
-        power, shift, (x_re, x_im) = stft.column(c[0], c[1], e)
+            c = sign * ((1 << 23) - int(rng.integers(0, 3)))
+        else:
+            # Flatten the windowed samples, which gives the largest E_in
+            taper = np.maximum(np.sin(np.pi * t / 128) ** 2, 1e-9)
+            amp = 2.0 ** rng.uniform(8, 14)
+            sign = rng.choice([-1, 1], (2, 128))
+            c = (sign * np.minimum(amp / taper, (1 << 23) - 1)).astype(np.int64)
+        if trial == 0:
+            c = np.zeros((2, 128), dtype=np.int64)
+        c = np.clip(c, -(1 << 23), (1 << 23) - 1)
+        power, e, shift, (x_re, x_im) = stft.column(c[0], c[1])
         shifts.add(shift)
         e_in = int((x_re * x_re + x_im * x_im).sum())
+        g = stft.scale(e, shift)
         check(shift == max(0, e_in.bit_length() - 24), f"trial {trial}: shift {shift} for E_in {e_in}")
-        check(0 <= shift <= 14 and -30 <= 2 * e + shift <= 32,
-              f"trial {trial}: shift {shift} or scale {2 * e + shift} out of range")
+        check(0 <= e <= 35 and 0 <= shift <= 12 and -52 <= g <= 30,
+              f"trial {trial}: exponent {e}, shift {shift} or scale {g} out of range")
+        check(max(np.abs(x_re).max(), np.abs(x_im).max()) <= 1 << 14,
+              f"trial {trial}: transform input beyond 2^14")
         check(np.all(power >= 0) and np.all(power < (1 << 32)), f"trial {trial}: P outside 32 bits")
         total = int(power.sum())
         if shift:
@@ -136,13 +156,14 @@ def test_parseval():
         check(lhs <= bound, f"trial {trial} (e={e}, s={shift}): Parseval error {lhs} above {bound:.0f}")
     print(f"   shifts seen: {sorted(shifts)}")
     print(f"   largest error as a fraction of the bound: {worst:.3f}")
-    # A full-scale input gives E_in of about 2^36.6, so the shift never exceeds 13
-    check(shifts == set(range(14)), f"shifts {sorted(set(range(14)) - shifts)} never reached")
-    power, shift, _ = stft.column(np.full(128, -32768), np.full(128, -32768), 0)
-    check(shift == 13, f"full-scale column has shift {shift}")
+    # A column that is not all zero has a part of at least 2^13 after scaling,
+    # so E_in is at least 2^26 and the shift at least 3
+    reachable = {0} | set(range(3, 13))
+    check(shifts == reachable, f"shifts {sorted(reachable - shifts)} never reached")
+    power, e, shift, _ = stft.column(np.full(128, -(1 << 23)), np.full(128, -(1 << 23)))
+    check(shift == 11, f"full-scale column has shift {shift}")
 
-    step("column scale 2e + s against a float64 DFT, 200 random tones")
-    hann = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(128) / 128)
+    step("column scale 2e + s - 52 against a float64 DFT, 200 random tones")
     worst_db = 0.0
     for trial in range(200):
         level = rng.uniform(2, 23)
@@ -150,14 +171,31 @@ def test_parseval():
         t = np.arange(128)
         tone = 2.0 ** level * np.exp(2j * np.pi * bin_offset * t / 128)
         c_re, c_im = np.round(tone.real).astype(np.int64), np.round(tone.imag).astype(np.int64)
-        e = stft.exponent([max(np.abs(c_re).max(), np.abs(c_im).max())])
-        power, shift, _ = stft.column(c_re, c_im, e)
+        power, e, shift, _ = stft.column(c_re, c_im)
         reference = np.abs(np.fft.fft((c_re + 1j * c_im) * hann)) ** 2
         peak = int(np.argmax(reference))
-        error = abs(10 * math.log10(power[peak] * 2.0 ** (2 * e + shift) / reference[peak]))
+        error = abs(10 * math.log10(power[peak] * 2.0 ** stft.scale(e, shift) / reference[peak]))
         worst_db = max(worst_db, error)
         check(error < 0.05, f"trial {trial} (e={e}, s={shift}): peak off by {error:.3f} dB")
     print(f"   largest peak error: {worst_db:.4f} dB")
+
+    step("a burst in the newest samples keeps 0.25 dB against float64, 200 random bursts")
+    worst_db = 0.0
+    for trial in range(200):
+        length = int(rng.integers(2, 24))
+        level = rng.uniform(4, 23)
+        t = np.arange(128)
+        burst = np.where(t >= 128 - length, 2.0 ** level * np.exp(2j * np.pi * rng.uniform(-0.5, 0.5) * t), 0)
+        c_re, c_im = np.round(burst.real).astype(np.int64), np.round(burst.imag).astype(np.int64)
+        power, e, shift, _ = stft.column(c_re, c_im)
+        reference = np.abs(np.fft.fft((c_re + 1j * c_im) * hann)) ** 2
+        checked = reference >= reference.max() * 1e-4
+        measured = power * 2.0 ** stft.scale(e, shift)
+        with np.errstate(divide="ignore"):
+            error = np.abs(10 * np.log10(measured[checked] / reference[checked])).max()
+        worst_db = max(worst_db, error)
+        check(error <= 0.25, f"trial {trial} ({length} samples at 2^{level:.1f}): off by {error:.3f} dB")
+    print(f"   largest error within 40 dB of the peak: {worst_db:.4f} dB")
 
 
 # Energy codes
@@ -170,16 +208,16 @@ def test_energy():
     check(feat.energy_code(0b1011, 14) == 512 * 34 + (0b011 << 6), "mantissa zero fill")
     check(feat.energy_code((1 << 20) + 0x1FF * (1 << 11) + 5, 18) == 512 * 55 + 0x1FF,
           "truncated mantissa")
-    check(feat.energy_code(0b11, -20) == 1 << 8, "exponent term clamped at zero")
-    check(feat.energy_code((1 << 31) + 1, 32) == 512 * 80, "largest column scale")
+    check(feat.energy_code(0b11, -20) == 0, "code 0 below the lowest level")
+    check(feat.energy_code(1, -17) == 0 and feat.energy_code(3, -18) == 1 << 8,
+          "lowest level")
+    check(feat.energy_code((1 << 38) + 1, 30) == 512 * 85, "largest sum at the largest scale")
 
     step("codes never decrease with Q 2^g, 20000 random pairs")
     values = []
     while len(values) < 20000:
-        g = rng.randint(-30, 32)
+        g = rng.randint(-52, 30)
         q = rng.choice([0, rng.randint(1, 1 << 10), rng.randint(1, 1 << 39)])
-        if q and q.bit_length() - 1 + g + 17 < 0:
-            continue
         values.append((q * 2.0 ** g, q, g))
     values.sort()
     codes = [feat.energy_code(q, g) for _, q, g in values]
@@ -194,7 +232,7 @@ def test_energy():
     step("moving a factor of two between Q and g keeps the code")
     for _ in range(2000):
         q = rng.randint(1, 1 << 38)
-        g = rng.randint(-12, 32)
+        g = rng.randint(-51, 30)
         check(feat.energy_code(q, g) == feat.energy_code(2 * q, g - 1), f"Q={q} g={g}")
 
 
@@ -514,21 +552,21 @@ def test_timeline():
 
     step("paced read-out: the tracker's angle reads hold the last sample of a hop")
     tracker = dict(track_en=1, guard=7, train=15, max_det=8)
-    for peaks, release in ((3, 46362), (0, 46348)):
+    for peaks, release in ((3, 46359), (0, 46345)):
         pace, add = pace_feed("small", tracker, peaks)
         for k in range(16):
             add(k, 100 + 3000 * k, False)
-        # V = 46267, P = 46174, Q = P + B + GUARD + TRAIN + 21, G = max(V, Q) + 1
+        # V = 46267, P = 46174, Q = P + B + max(GUARD + TRAIN, 7) + 18, G = max(V, Q) + 1
         check(pace.release(15) == release, f"{peaks} peaks: release {pace.release(15)}")
         admit = add(16, 46000, False)
         check(admit == release, f"{peaks} peaks: hop 1 admitted at {admit}")
         # Add the three cycles of the swap to the first sample of hop 1
         check(pace.b[16] == admit + 1061 + 4, f"{peaks} peaks: b of hop 1 {pace.b[16]}")
-        check(pace.table_ready(0) == pace.features_done(0) + 18 + 16,
+        check(pace.table_ready(0) == pace.features_done(0) + 34 + 40,
               f"table ready {pace.table_ready(0)}")
 
     # Check F(0), the last feature set of hop 0
-    check(pace.features_done(0) == 46267 + 334 + 256, f"features {pace.features_done(0)}")
+    check(pace.features_done(0) == 46267 + 465 + 256, f"features {pace.features_done(0)}")
 
 
 # Tracker
@@ -537,7 +575,7 @@ def test_tracker():
     import track
     from common import steering
     p = dict(max_det=8, guard=1, train=4, scale=0x60, gate_range=8, gate_angle=1, birth=2,
-             death=3, default_span=4)
+             death=3, default_span=4, min_range=0, peak=1, second=0)
     bins, channels = 64, 8
     steer = steering(channels)
 
@@ -548,9 +586,12 @@ def test_tracker():
         for r, height, angle in peaks:
             power[r] = height
             power[r - 1] = power[r + 1] = height // 4
-            y_re[:, r] = steer[0][angle + channels // 2][::1]
-            y_im[:, r] = -steer[1][angle + channels // 2]
+            add_beam(y_re, y_im, r, angle, 1)
         return power, y_re, y_im
+
+    def add_beam(y_re, y_im, r, angle, weight):
+        y_re[:, r] += weight * steer[0][angle + channels // 2]
+        y_im[:, r] += -weight * steer[1][angle + channels // 2]
 
     step("CA-CFAR and peaks: strongest first, lower bin on equal power")
     power, _, _ = scene([(30, 50000, 0), (50, 90000, 0), (10, 50000, 0)])
@@ -559,11 +600,54 @@ def test_tracker():
     check(track.cfar_peaks(flat, p) == [], "detection on a flat profile")
     check(track.cfar_peaks(power, dict(p, max_det=1)) == [50], "MAX_DET limit")
 
+    step("smallest-of CFAR: a strong neighbour on one side does not mask a peak")
+    power, _, _ = scene([(30, 8000, 0), (34, 400000, 0)])
+    pooled = 16 * 8 * 8000 > 0x60 * sum(int(power[c]) for c in (27, 28, 29, 31, 32, 33, 34, 35))
+    check(not pooled and 30 in track.cfar_peaks(power, p), "peak beside a strong one")
+
+    step("MIN_RANGE: no detection below it, lower bins still train")
+    power, _, _ = scene([(3, 50000, 0), (12, 50000, 0)])
+    check(track.cfar_peaks(power, dict(p, min_range=4)) == [12], "peak below MIN_RANGE")
+    check(track.cfar_peaks(power, dict(p, min_range=12)) == [12], "peak at MIN_RANGE")
+    power, _, _ = scene([(12, 50000, 0)])
+    power[14] = power[15] = 400000
+    check(12 in track.cfar_peaks(power, dict(p, min_range=12, train=2)),
+          "bins below MIN_RANGE must still count as training cells")
+
+    step("PEAK: the peak test reaches PEAK bins on each side")
+    power = np.full(bins, 1000, dtype=np.int64)
+    power[20], power[22] = 60000, 50000
+    check(track.cfar_peaks(power, p) == [20, 22], "PEAK 1 keeps both")
+    check(track.cfar_peaks(power, dict(p, peak=2)) == [20], "PEAK 2 keeps the larger")
+    power[22] = 60000
+    check(track.cfar_peaks(power, dict(p, peak=2)) == [20], "PEAK 2 on equal power keeps the lower bin")
+
     step("angle of a detection: the steering row that matches")
     for angle in (-4, -1, 0, 3):
         power, y_re, y_im = scene([(30, 50000, angle)])
         got = track.best_angle(y_re, y_im, 30, steer[0], steer[1])
         check(got == angle, f"angle {angle} found as {got}")
+
+    step("second angle: kept above SECOND sixteenths, and only at a local maximum")
+    power, y_re, y_im = scene([(30, 50000, 2)])
+    add_beam(y_re, y_im, 30, -3, 1)
+    values = track.beam_powers(y_re, y_im, 30, steer[0], steer[1])
+    check(track.peak_angles(values, 4) in ([2, -3], [-3, 2]), f"angles {track.peak_angles(values, 4)}")
+    check(len(track.peak_angles(values, 0)) == 1, "SECOND 0 keeps one angle")
+    power, y_re, y_im = scene([(30, 50000, 2)])
+    check(len(track.peak_angles(track.beam_powers(y_re, y_im, 30, steer[0], steer[1]), 15)) == 1,
+          "a single occupant's sidelobe below 15/16 kept as a second angle")
+    values = [0, 10, 5, 0, 0, 0, 9, 1]
+    check(track.peak_angles(values, 4) == [-3, 2], f"local maxima {track.peak_angles(values, 4)}")
+    values = [9, 1, 0, 0, 0, 2, 0, 8]
+    check(track.peak_angles(values, 1) == [-4, 1], "wrapped neighbours: bin 3 is no maximum")
+    check(track.peak_angles([4, 4, 0, 0, 0, 0, 0, 0], 16) == [-4], "equal neighbour is no maximum")
+
+    step("two occupants in one range bin give two detections, first angle first")
+    power, y_re, y_im = scene([(30, 50000, 2)])
+    add_beam(y_re, y_im, 30, -2, 1)
+    got = track.detections_of(power, y_re, y_im, steer, dict(p, second=4))
+    check(sorted(got) == [(30, -2), (30, 2)] and len(got) == 2, f"detections {got}")
 
     step("birth after BIRTH hits, in detection order into the lowest free slots")
     slots = [track.TrackSlot() for _ in range(4)]
@@ -582,6 +666,41 @@ def test_tracker():
     power, y_re, y_im = scene([(22, 50000, 0), (43, 90000, 1)])
     track.track_hop(slots, tracked, [0, 0, 1, 0], power, y_re, y_im, steer, p)
     check(slots[1].range_start == 41 and slots[2].range_start == 18, "moves and holds")
+
+    step("a detection inside a gate starts no track")
+    power, y_re, y_im = scene([(22, 50000, 0), (43, 90000, 1), (48, 40000, 1)])
+    track.track_hop(slots, tracked, held, power, y_re, y_im, steer, p)
+    check(slots[3].kind == "free", "a second peak of one occupant claimed a slot")
+
+    step("a shadowed slot keeps its position and miss count")
+    shadow = [track.TrackSlot() for _ in range(3)]
+    for slot, start in zip(shadow, (24, 20)):
+        slot.kind, slot.range_start, slot.span, slot.misses = "live", start, 4, 1
+    power, y_re, y_im = scene([(23, 50000, 0)])
+    track.track_hop(shadow, [True] * 3, [0] * 3, power, y_re, y_im, steer, dict(p, death=2))
+    check((shadow[0].kind, shadow[0].range_start, shadow[0].misses) == ("live", 24, 1),
+          f"shadowed slot: {shadow[0].kind} at {shadow[0].range_start}, {shadow[0].misses} misses")
+    check((shadow[1].range_start, shadow[1].misses) == (21, 0), "the nearer slot takes the detection")
+    check(shadow[2].kind == "free", "the shared detection claimed a slot")
+
+    step("a held slot picks only inside its span")
+    held_slots = [track.TrackSlot() for _ in range(3)]
+    held_slots[0].kind, held_slots[0].range_start, held_slots[0].span = "live", 20, 4
+    power, y_re, y_im = scene([(26, 50000, 0)])
+    track.track_hop(held_slots, [True] * 3, [1, 0, 0], power, y_re, y_im, steer, p)
+    check((held_slots[0].kind, held_slots[0].range_start, held_slots[0].misses) == ("live", 20, 0),
+          "held slot took a detection outside its span")
+    check(held_slots[1].kind == "free", "a detection in a held slot's gate claimed a slot")
+    power, y_re, y_im = scene([(23, 50000, 0)])
+    track.track_hop(held_slots, [True] * 3, [0, 0, 0], power, y_re, y_im, steer, dict(p, death=1))
+    check(held_slots[0].range_start == 21, "the slot, no longer held, moves to its detection")
+
+    step("a birth is refused within the gates of this run's earlier claims")
+    fresh = [track.TrackSlot() for _ in range(4)]
+    power, y_re, y_im = scene([(40, 90000, 1), (46, 50000, 1), (52, 40000, -3)])
+    track.track_hop(fresh, [True] * 4, [0] * 4, power, y_re, y_im, steer, p)
+    centres = sorted(slot.range_start + slot.span // 2 for slot in fresh if slot.kind != "free")
+    check(centres == [40, 52], f"claims at {centres}")
 
     step("coasting live slots die after DEATH misses")
     power, y_re, y_im = scene([])
