@@ -541,8 +541,12 @@ Every table is a constant of the RTL computed from these formulas, where
 round() rounds half away from zero (no value of these tables lies on a tie):
 
 * Range window, n = 0 to N-1: W(n) = round(32768 sin^2(pi n / N)), unsigned.
-* Column window, n = 0 to 127: H(n) = round(32768 sin^2(pi n / 128)),
-  unsigned. This is SciPy's periodic Hann window scaled by 32768.
+* Column window, n = 0 to 127, in floating form: G(0) = 0 and z(0) = 0, and
+  for n from 1 to 127, z(n) is the smallest integer of 0 or more for which
+  G(n) = round(2^(15 + z(n)) sin^2(pi n / 128)) is at least 32768. Every
+  G(n) of n above 0 then lies from 32768 to 65535, z(n) lies from 0 to 11,
+  and G(n) 2^-(15 + z(n)) is SciPy's periodic Hann window to 16 significant
+  bits.
 * FFT twiddles for size M: T_M(m) = round(16384 cos(2 pi m / M)) +
   j round(-16384 sin(2 pi m / M)).
 * Steering weights, angle bin a from -C/2 to C/2-1 and channel n:
@@ -667,24 +671,30 @@ Spectrogram column
 After the last slow-time sample of hop h, every slot i gets a column from the
 128 ring samples of sample numbers 16h - 112 to 16h + 15, oldest first,
 c(0) to c(127). Samples older than the fill count (index j below 128 minus the
-fill count) are taken as zero. Let M be the largest of the slot's eight hop
-maxima and b the bit length of M (0 for M = 0). The column exponent is
-e = b - 15, from -15 to 9. The scaled samples are
+fill count) are taken as zero.
 
-* u(j) = c(j) 2^(-e) for e of 0 or less (exact), and
-* u(j) = SAT(RNE(c(j), e), 16) for e above 0,
+The column is scaled from its windowed samples, so that a column keeps its
+resolution wherever its energy lies under the window. The windowed samples
+are v(j) = c(j) G(j) 2^(11 - z(j)), each part on its own and exact, which is
+c(j) sin^2(pi j / 128) in units of 2^-26. For an integer a, let wd(a) be the
+bit length of a for a of 0 or more and the bit length of -a - 1 for negative
+a, so that a fits in wd(a) + 1 bits of two's complement. With K the largest
+wd of the 256 parts of v(0) to v(127), the column exponent is
+e = max(0, K - 14), from 0 to 35, and the transform input is
 
-and the windowed samples are x(j) = RNE(u(j) H(j), 15), 16-bit complex. The
+* x(j) = v(j) for e = 0, and
+* x(j) = RNE(v(j), e) for e above 0, each part on its own.
+
+Every part of x(j) lies from -2^14 to 2^14, 16-bit complex. The spare bit
+keeps the transform from overflowing whatever the shape of the column. The
 128-point FFT F_128 gives X(k), with 23-bit parts.
 
-The column bins are scaled by the energy of the windowed input, so that even
-a column whose energy sits under the taper of the window keeps its resolution.
 With E_in = sum over j of |x(j)|^2 (exact), the column shift is
-s = max(0, bitlen(E_in) - 24), from 0 to 14, and the column bin is
+s = max(0, bitlen(E_in) - 24), from 0 to 12, and the column bin is
 P(k) = Xr(k)^2 + Xi(k)^2 for s = 0 and P(k) = RNE(Xr(k)^2 + Xi(k)^2, s)
 otherwise, a 32-bit unsigned value that never reaches 2^32. The column scale
-is g = 2e + s, from -30 to 32, and P(k) 2^g approximates
-|DFT of c(j) H(j) / 32768|^2.
+is g = 2e + s - 52, from -52 to 30, and P(k) 2^g approximates
+|DFT of c(j) sin^2(pi j / 128)|^2.
 
 A scatterer approaching the sensor moves its energy to FFT bins just below
 128, one receding to bins just above 0. The velocity bin v of FFT bin k is
@@ -711,11 +721,12 @@ Features
 For each column, with P(v) in velocity order:
 
 * S0 = sum of P(v), exact.
-* Energy codes. For an exact unsigned value Q and the column scale g, the
-  energy code is 0 if Q = 0. Otherwise let p be the bit position of Q's
-  leading one. The code is 512 max(0, p + g + 17) + mant, where mant is the
-  nine bits of Q below the leading one (shifted left with zero fill if
-  p < 9). Codes grow with Q 2^g and are compared as unsigned numbers. The total energy code is the
+* Energy codes. For an exact unsigned value Q and the column scale g, let p
+  be the bit position of Q's leading one and L = p + g + 17. The energy code
+  is 0 if Q = 0 or L < 0, and otherwise 512 L + mant, where mant is the nine
+  bits of Q below the leading one (shifted left with zero fill if p < 9).
+  L lies below 128. Codes never decrease as Q 2^g grows, and they are
+  compared as unsigned numbers. The total energy code is the
   code of S0, and the band energy codes are the codes of the sum of P(v) over
   velocity bins v from the band's low to its high edge, inclusive (empty if
   low > high).
