@@ -36,7 +36,10 @@ rtl/brk_bf_coef.v
 rtl/brk_bf_mac.v
 rtl/brk_bf_state.v
 rtl/brk_bf.v
+rtl/brk_stft_product.v
+rtl/brk_stft_peak.v
 rtl/brk_stft_scale.v
+rtl/brk_stft_energy.v
 rtl/brk_stft_power.v
 rtl/brk_stft.v
 rtl/brk_feat_code.v

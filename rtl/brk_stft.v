@@ -42,9 +42,13 @@ module brk_stft #(
 
   localparam [1:0] START_LAST = 2'd2;
   localparam [1:0] LAST_BANK = 2'd2;
-  localparam MAX_W = 24;
-  localparam LENGTH_W = 5;
   localparam SHIFT_W = 4;
+  localparam EXPONENT_W = 6;
+  localparam PRODUCT_W = 40;
+  localparam WINDOW_W = 20;
+  localparam DELAY_W = 2 * PRODUCT_W + 4;
+  localparam PRODUCT_STAGES = 3;
+  localparam HOLD_STAGES = 3;
   localparam GAPS_W = 8;
   localparam FILL_W = 8;
   localparam DESC_INFO_W = COL_INFO_W - 2;
@@ -52,15 +56,10 @@ module brk_stft #(
   localparam DESC_AW = 2;
   localparam NUM_BANKS = 3;
   localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
-  localparam SCALE_STAGES = 5;
+  localparam SCALE_STAGES = 3;
+  localparam [6:0] SCALE_OFFSET = 7'd52;
   localparam FFT_OUT_W = 23;
   localparam POWER_STAGES = 5;
-  localparam BYTE_W = 8;
-  localparam ACC_W = 24;
-  localparam CROSS_SHIFT = 9;
-  localparam MIDDLE_SHIFT = 7;
-  localparam TOP_DROP = 8;
-  localparam TOP_USED = 15;
 
   // Slot information words
   wire [SLOT_INFO_W-1:0] info_word[0:NUM_SLOTS-1];
@@ -163,45 +162,31 @@ module brk_stft #(
   end
 
   // Fetch the next slot two cycles ahead
-  wire [       SLOT_W:0] fetch_slot;
-  reg  [SLOT_INFO_W-1:0] fetch_info_reg;
-  reg  [SLOT_INFO_W-1:0] next_info_reg;
-  reg  [   LENGTH_W-1:0] next_length_reg;
-  reg  [   LENGTH_W-1:0] max_length;
-  wire [      MAX_W-1:0] fetch_max;
+  // The slot maximum above SI_MAX_LSB is not needed, because the column is
+  // scaled from its windowed samples.
+  wire [      SLOT_W:0] fetch_slot;
+  reg  [SI_MAX_LSB-1:0] fetch_info_reg;
+  reg  [SI_MAX_LSB-1:0] next_info_reg;
 
   assign fetch_slot = reading ? {1'b0, slot_reg} + 1'b1 : {(SLOT_W + 1) {1'b0}};
-  assign fetch_max  = fetch_info_reg[SI_MAX_LSB+:MAX_W];
-
-  // Find the bit length of the slot maximum
-  integer length_bit;
-  always @(*) begin
-    max_length = {LENGTH_W{1'b0}};
-    for (length_bit = 0; length_bit < MAX_W; length_bit = length_bit + 1) begin
-      if (fetch_max[length_bit]) max_length = length_bit[LENGTH_W-1:0] + 1'b1;
-    end
-  end
 
   always @(posedge clk) begin
-    if (!fetch_slot[SLOT_W]) fetch_info_reg <= info_word[fetch_slot[SLOT_W-1:0]];
-    else fetch_info_reg <= {SLOT_INFO_W{1'b0}};
-    next_info_reg   <= fetch_info_reg;
-    next_length_reg <= max_length;
+    if (!fetch_slot[SLOT_W]) fetch_info_reg <= info_word[fetch_slot[SLOT_W-1:0]][SI_MAX_LSB-1:0];
+    else fetch_info_reg <= {SI_MAX_LSB{1'b0}};
+    next_info_reg <= fetch_info_reg;
   end
 
   // Current slot
-  reg  [SLOT_INFO_W-1:0] slot_info_reg;
-  reg  [   LENGTH_W-1:0] slot_length_reg;
-  reg  [       FILL_W:0] zero_limit_reg;
-  wire [     FILL_W-1:0] next_fill;
+  reg  [SI_MAX_LSB-1:0] slot_info_reg;
+  reg  [      FILL_W:0] zero_limit_reg;
+  wire [    FILL_W-1:0] next_fill;
 
   assign next_fill = next_info_reg[SI_FILL_LSB+:FILL_W];
 
   always @(posedge clk) begin
     if (slot_load) begin
-      slot_info_reg   <= next_info_reg;
-      slot_length_reg <= next_length_reg;
-      zero_limit_reg  <= 9'd128 - {1'b0, next_fill};
+      slot_info_reg  <= next_info_reg;
+      zero_limit_reg <= 9'd128 - {1'b0, next_fill};
     end
   end
 
@@ -238,7 +223,6 @@ module brk_stft #(
   reg [1:0] tag_last_reg;
   reg [1:0] tag_zero_reg;
   reg [STFT_LOG2-1:0] tag_sample_reg[0:1];
-  reg [LENGTH_W-1:0] tag_length_reg[0:1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -254,33 +238,27 @@ module brk_stft #(
     tag_zero_reg      <= {tag_zero_reg[0], read_zero};
     tag_sample_reg[0] <= sample_reg;
     tag_sample_reg[1] <= tag_sample_reg[0];
-    tag_length_reg[0] <= slot_length_reg;
-    tag_length_reg[1] <= tag_length_reg[0];
   end
 
-  // Descriptor fields of the slot being read, with 2e in the scale field
-  reg  [DESC_INFO_W-1:0] desc_stage_reg;
-  reg                    desc_full_reg;
-  reg                    desc_live_reg;
-  wire [   LENGTH_W-1:0] exponent;
-
-  assign exponent = slot_length_reg - 5'd15;
+  // Descriptor fields of the slot being read
+  reg [DESC_INFO_W-1:0] desc_stage_reg;
+  reg                   desc_full_reg;
+  reg                   desc_live_reg;
 
   always @(posedge clk) begin
     if (reading && last_sample) begin
-      desc_stage_reg                        <= {DESC_INFO_W{1'b0}};
-      desc_stage_reg[CI_HOP_LSB+:HOP_W]     <= hop_reg;
-      desc_stage_reg[CI_SLOT_LSB+:4]        <= {{(4 - SLOT_W) {1'b0}}, slot_reg};
-      desc_stage_reg[CI_GEN_LSB+:GEN_W]     <= slot_info_reg[SI_GEN_LSB+:GEN_W];
-      desc_stage_reg[CI_LIVE]               <= slot_info_reg[SI_LIVE];
-      desc_stage_reg[CI_MANUAL]             <= slot_info_reg[SI_MANUAL];
-      desc_stage_reg[CI_SCALE_LSB+:SCALE_W] <= {exponent[LENGTH_W-1], exponent, 1'b0};
-      desc_stage_reg[CI_RANGE_LSB+:8]       <= slot_info_reg[SI_RANGE_LSB+:8];
-      desc_stage_reg[CI_ANGLE_LSB+:4]       <= slot_info_reg[SI_ANGLE_LSB+:4];
-      desc_stage_reg[CI_SPAN_LSB+:4]        <= slot_info_reg[SI_SPAN_LSB+:4];
-      desc_stage_reg[CI_CLIP_LSB+:4]        <= clip_reg;
-      desc_full_reg                         <= (slot_info_reg[SI_FILL_LSB+:FILL_W] == 8'd128);
-      desc_live_reg                         <= slot_info_reg[SI_LIVE];
+      desc_stage_reg                    <= {DESC_INFO_W{1'b0}};
+      desc_stage_reg[CI_HOP_LSB+:HOP_W] <= hop_reg;
+      desc_stage_reg[CI_SLOT_LSB+:4]    <= {{(4 - SLOT_W) {1'b0}}, slot_reg};
+      desc_stage_reg[CI_GEN_LSB+:GEN_W] <= slot_info_reg[SI_GEN_LSB+:GEN_W];
+      desc_stage_reg[CI_LIVE]           <= slot_info_reg[SI_LIVE];
+      desc_stage_reg[CI_MANUAL]         <= slot_info_reg[SI_MANUAL];
+      desc_stage_reg[CI_RANGE_LSB+:8]   <= slot_info_reg[SI_RANGE_LSB+:8];
+      desc_stage_reg[CI_ANGLE_LSB+:4]   <= slot_info_reg[SI_ANGLE_LSB+:4];
+      desc_stage_reg[CI_SPAN_LSB+:4]    <= slot_info_reg[SI_SPAN_LSB+:4];
+      desc_stage_reg[CI_CLIP_LSB+:4]    <= clip_reg;
+      desc_full_reg                     <= (slot_info_reg[SI_FILL_LSB+:FILL_W] == 8'd128);
+      desc_live_reg                     <= slot_info_reg[SI_LIVE];
     end
   end
 
@@ -291,7 +269,6 @@ module brk_stft #(
   reg  [   RING_W-1:0] data_re_reg;
   reg  [   RING_W-1:0] data_im_reg;
   reg  [STFT_LOG2-1:0] data_sample_reg;
-  reg  [ LENGTH_W-1:0] data_length_reg;
   reg  [   GAPS_W-1:0] gap_count_reg;
   wire                 gap_taken;
 
@@ -309,7 +286,6 @@ module brk_stft #(
     data_first_reg  <= tag_first_reg[1];
     data_last_reg   <= tag_last_reg[1];
     data_sample_reg <= tag_sample_reg[1];
-    data_length_reg <= tag_length_reg[1];
     if (tag_zero_reg[1]) begin
       data_re_reg <= {RING_W{1'b0}};
       data_im_reg <= {RING_W{1'b0}};
@@ -323,11 +299,155 @@ module brk_stft #(
     end
   end
 
-  // Scale and window
+  // Window ROM, read alongside the ring data
+  wire [WINDOW_W-1:0] window;
+
+  brk_rom_hann u_rom_hann (
+      .clk (clk),
+      .addr(tag_sample_reg[1]),
+      .data(window)
+  );
+
+  // Window products c G
+  reg  [PRODUCT_STAGES-1:0] product_valid_reg;
+  reg  [PRODUCT_STAGES-1:0] product_first_reg;
+  reg  [PRODUCT_STAGES-1:0] product_last_reg;
+  reg  [     STFT_LOG2-1:0] product_sample_reg[0:PRODUCT_STAGES-1];
+  reg  [               3:0] product_shift_reg [0:PRODUCT_STAGES-1];
+  wire [     PRODUCT_W-1:0] product_re;
+  wire [     PRODUCT_W-1:0] product_im;
+  wire                      product_valid;
+  wire                      product_first;
+
+  assign product_valid = product_valid_reg[PRODUCT_STAGES-1];
+  assign product_first = product_valid & product_first_reg[PRODUCT_STAGES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid_reg <= {PRODUCT_STAGES{1'b0}};
+    end else begin
+      product_valid_reg <= {product_valid_reg[PRODUCT_STAGES-2:0], data_valid_reg};
+    end
+  end
+
+  integer product_stage;
+  always @(posedge clk) begin
+    product_first_reg     <= {product_first_reg[PRODUCT_STAGES-2:0], data_first_reg};
+    product_last_reg      <= {product_last_reg[PRODUCT_STAGES-2:0], data_last_reg};
+    product_sample_reg[0] <= data_sample_reg;
+    product_shift_reg[0]  <= window[WINDOW_W-1:WIN_W];
+    for (product_stage = 1; product_stage < PRODUCT_STAGES; product_stage = product_stage + 1) begin
+      product_sample_reg[product_stage] <= product_sample_reg[product_stage-1];
+      product_shift_reg[product_stage]  <= product_shift_reg[product_stage-1];
+    end
+  end
+
+  brk_stft_product u_product_re (
+      .clk    (clk),
+      .sample (data_re_reg),
+      .window (window[WIN_W-1:0]),
+      .product(product_re)
+  );
+
+  brk_stft_product u_product_im (
+      .clk    (clk),
+      .sample (data_im_reg),
+      .window (window[WIN_W-1:0]),
+      .product(product_im)
+  );
+
+  // Column exponent from the largest windowed part
+  wire [EXPONENT_W-1:0] pending_exponent;
+  wire                  exponent_found;
+
+  brk_stft_peak u_peak (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (product_valid),
+      .in_first      (product_first_reg[PRODUCT_STAGES-1]),
+      .in_last       (product_last_reg[PRODUCT_STAGES-1]),
+      .product_re    (product_re),
+      .product_im    (product_im),
+      .shift         (product_shift_reg[PRODUCT_STAGES-1]),
+      .exponent      (pending_exponent),
+      .exponent_valid(exponent_found)
+  );
+
+  // Hold the products of a column until its exponent is known
+  // The read of sample j comes 127 cycles after its write, one cycle before
+  // the next column can write the same address.
+  wire                 delay_valid;
+  wire                 delay_first;
+  wire [STFT_LOG2-1:0] delay_index;
+  wire [  DELAY_W-1:0] delay_word;
+
+  brk_fft_tag #(
+      .LOG2_SIZE(STFT_LOG2),
+      .DELAY    (STFT_N - 1)
+  ) u_delay_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_first (product_first),
+      .out_valid(delay_valid),
+      .out_first(delay_first),
+      .out_index(delay_index)
+  );
+
+  brk_ram_1r1w #(
+      .DEPTH(STFT_N),
+      .WIDTH(DELAY_W)
+  ) u_delay_ram (
+      .clk    (clk),
+      .wr_en  (product_valid),
+      .wr_addr(product_sample_reg[PRODUCT_STAGES-1]),
+      .wr_data({product_shift_reg[PRODUCT_STAGES-1], product_im, product_re}),
+      .rd_en  (delay_valid),
+      .rd_addr(delay_index),
+      .rd_data(delay_word)
+  );
+
+  // Register the delayed word, so the exponent of its column is ready
+  reg [HOLD_STAGES-1:0] hold_valid_reg;
+  reg [HOLD_STAGES-1:0] hold_first_reg;
+  reg [HOLD_STAGES-1:0] hold_last_reg;
+  reg [DELAY_W-1:0] hold_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= {HOLD_STAGES{1'b0}};
+      hold_first_reg <= {HOLD_STAGES{1'b0}};
+      hold_last_reg  <= {HOLD_STAGES{1'b0}};
+    end else begin
+      hold_valid_reg <= {hold_valid_reg[HOLD_STAGES-2:0], delay_valid};
+      hold_first_reg <= {hold_first_reg[HOLD_STAGES-2:0], delay_first};
+      hold_last_reg <= {
+        hold_last_reg[HOLD_STAGES-2:0], delay_valid & (delay_index == {STFT_LOG2{1'b1}})
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_word_reg <= delay_word;
+  end
+
+  // Take the pending exponent over at the first sample of each column
+  reg  [EXPONENT_W-1:0] column_exponent_reg;
+  wire [EXPONENT_W-1:0] sample_exponent;
+  wire                  hold_valid;
+  wire                  hold_first;
+
+  assign hold_valid      = hold_valid_reg[HOLD_STAGES-1];
+  assign hold_first      = hold_valid & hold_first_reg[HOLD_STAGES-1];
+  assign sample_exponent = hold_first ? pending_exponent : column_exponent_reg;
+
+  always @(posedge clk) begin
+    if (hold_valid) column_exponent_reg <= sample_exponent;
+  end
+
+  // Scale to the transform input x
   reg  [SCALE_STAGES-1:0] scale_valid_reg;
   reg  [SCALE_STAGES-1:0] scale_first_reg;
   reg  [SCALE_STAGES-1:0] scale_last_reg;
-  wire [       WIN_W-1:0] window;
   wire [       WIN_W-1:0] scaled_re;
   wire [       WIN_W-1:0] scaled_im;
 
@@ -337,42 +457,31 @@ module brk_stft #(
       scale_first_reg <= {SCALE_STAGES{1'b0}};
       scale_last_reg  <= {SCALE_STAGES{1'b0}};
     end else begin
-      scale_valid_reg <= {scale_valid_reg[SCALE_STAGES-2:0], data_valid_reg};
-      scale_first_reg <= {scale_first_reg[SCALE_STAGES-2:0], data_valid_reg & data_first_reg};
-      scale_last_reg  <= {scale_last_reg[SCALE_STAGES-2:0], data_valid_reg & data_last_reg};
+      scale_valid_reg <= {scale_valid_reg[SCALE_STAGES-2:0], hold_valid};
+      scale_first_reg <= {scale_first_reg[SCALE_STAGES-2:0], hold_first};
+      scale_last_reg <= {
+        scale_last_reg[SCALE_STAGES-2:0], hold_valid & hold_last_reg[HOLD_STAGES-1]
+      };
     end
   end
 
-  // Window address one cycle ahead of the product stage
-  reg [STFT_LOG2-1:0] window_addr_reg;
-
-  always @(posedge clk) begin
-    window_addr_reg <= data_sample_reg;
-  end
-
-  brk_rom_hann u_rom_hann (
-      .clk (clk),
-      .addr(window_addr_reg),
-      .data(window)
-  );
-
   brk_stft_scale u_scale_re (
-      .clk   (clk),
-      .sample(data_re_reg),
-      .length(data_length_reg),
-      .window(window),
-      .result(scaled_re)
+      .clk     (clk),
+      .product (hold_word_reg[PRODUCT_W-1:0]),
+      .exponent(sample_exponent),
+      .shift   (hold_word_reg[DELAY_W-1:2*PRODUCT_W]),
+      .result  (scaled_re)
   );
 
   brk_stft_scale u_scale_im (
-      .clk   (clk),
-      .sample(data_im_reg),
-      .length(data_length_reg),
-      .window(window),
-      .result(scaled_im)
+      .clk     (clk),
+      .product (hold_word_reg[2*PRODUCT_W-1:PRODUCT_W]),
+      .exponent(sample_exponent),
+      .shift   (hold_word_reg[DELAY_W-1:2*PRODUCT_W]),
+      .result  (scaled_im)
   );
 
-  // Column descriptors, queued from the last input to the last bin
+  // Column descriptors, queued from the last ring sample to the last bin
   reg  [DESC_INFO_W-1:0] desc_mem_reg   [0:DESC_DEPTH-1];
   reg  [    DESC_AW-1:0] desc_wr_reg;
   reg  [    DESC_AW-1:0] desc_rd_reg;
@@ -391,133 +500,31 @@ module brk_stft #(
     desc_word[CI_GAPS_LSB+:GAPS_W] = gap_count_reg;
   end
 
+  // Write 2e - 52 into the newest entry once the column exponent is found
+  wire [DESC_AW-1:0] desc_newest;
+  wire [SCALE_W-1:0] column_scale_base;
+
+  assign desc_newest       = desc_wr_reg - 1'b1;
+  assign column_scale_base = {pending_exponent, 1'b0} - SCALE_OFFSET;
+
   always @(posedge clk) begin
     if (desc_push) desc_mem_reg[desc_wr_reg] <= desc_word;
+    if (exponent_found) desc_mem_reg[desc_newest][CI_SCALE_LSB+:SCALE_W] <= column_scale_base;
   end
 
-  // Input energy: partial squares from 8-bit halves, x = 256 h + l
-  reg         [         1:0] energy_valid_reg;
-  reg         [         1:0] energy_first_reg;
-  reg         [         4:0] energy_last_reg;
-  wire signed [    BYTE_W:0] high_re;
-  wire signed [    BYTE_W:0] high_im;
-  wire signed [    BYTE_W:0] low_re;
-  wire signed [    BYTE_W:0] low_im;
-  wire signed [2*BYTE_W-1:0] high_sq_re;
-  wire signed [2*BYTE_W-1:0] high_sq_im;
-  wire signed [2*BYTE_W-1:0] cross_re;
-  wire signed [2*BYTE_W-1:0] cross_im;
-  wire signed [2*BYTE_W-1:0] low_sq_re;
-  wire signed [2*BYTE_W-1:0] low_sq_im;
-  reg         [2*BYTE_W-1:0] high_sq_re_reg;
-  reg         [2*BYTE_W-1:0] high_sq_im_reg;
-  reg signed  [2*BYTE_W-1:0] cross_re_reg;
-  reg signed  [2*BYTE_W-1:0] cross_im_reg;
-  reg         [2*BYTE_W-1:0] low_sq_re_reg;
-  reg         [2*BYTE_W-1:0] low_sq_im_reg;
+  // Input energy and column shift
+  wire [SHIFT_W-1:0] pending_shift;
 
-  assign high_re = $signed({scaled_re[WIN_W-1], scaled_re[WIN_W-1:BYTE_W]});
-  assign high_im = $signed({scaled_im[WIN_W-1], scaled_im[WIN_W-1:BYTE_W]});
-  assign low_re = $signed({1'b0, scaled_re[BYTE_W-1:0]});
-  assign low_im = $signed({1'b0, scaled_im[BYTE_W-1:0]});
-  assign high_sq_re = high_re * high_re;
-  assign high_sq_im = high_im * high_im;
-  assign cross_re = high_re * low_re;
-  assign cross_im = high_im * low_im;
-  assign low_sq_re = low_re * low_re;
-  assign low_sq_im = low_im * low_im;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      energy_valid_reg <= 2'd0;
-      energy_first_reg <= 2'd0;
-      energy_last_reg  <= 5'd0;
-    end else begin
-      energy_valid_reg <= {energy_valid_reg[0], scale_valid_reg[SCALE_STAGES-1]};
-      energy_first_reg <= {energy_first_reg[0], scale_first_reg[SCALE_STAGES-1]};
-      energy_last_reg <= {
-        energy_last_reg[3:0], scale_valid_reg[SCALE_STAGES-1] & scale_last_reg[SCALE_STAGES-1]
-      };
-    end
-  end
-
-  always @(posedge clk) begin
-    high_sq_re_reg <= $unsigned(high_sq_re);
-    high_sq_im_reg <= $unsigned(high_sq_im);
-    cross_re_reg   <= cross_re;
-    cross_im_reg   <= cross_im;
-    low_sq_re_reg  <= $unsigned(low_sq_re);
-    low_sq_im_reg  <= $unsigned(low_sq_im);
-  end
-
-  // Add the real and imaginary terms of equal weight
-  reg [2*BYTE_W:0] high_pair_reg;
-  reg signed [2*BYTE_W:0] cross_pair_reg;
-  reg [2*BYTE_W:0] low_pair_reg;
-
-  always @(posedge clk) begin
-    high_pair_reg <= {1'b0, high_sq_re_reg} + {1'b0, high_sq_im_reg};
-    cross_pair_reg <= $signed(
-        {cross_re_reg[2*BYTE_W-1], cross_re_reg}
-    ) + $signed(
-        {cross_im_reg[2*BYTE_W-1], cross_im_reg}
-    );
-    low_pair_reg <= {1'b0, low_sq_re_reg} + {1'b0, low_sq_im_reg};
-  end
-
-  // Accumulate each weight over the column
-  reg [ACC_W-1:0] high_acc_reg;
-  reg signed [ACC_W-1:0] cross_acc_reg;
-  reg [ACC_W-1:0] low_acc_reg;
-
-  always @(posedge clk) begin
-    if (energy_valid_reg[1]) begin
-      high_acc_reg <= (energy_first_reg[1] ? {ACC_W{1'b0}} : high_acc_reg) +
-          {{(ACC_W - 2 * BYTE_W - 1) {1'b0}}, high_pair_reg};
-      cross_acc_reg <= (energy_first_reg[1] ? $signed(
-          {ACC_W{1'b0}}
-      ) : cross_acc_reg) + $signed(
-          {{(ACC_W - 2 * BYTE_W - 1) {cross_pair_reg[2*BYTE_W]}}, cross_pair_reg}
-      );
-      low_acc_reg <= (energy_first_reg[1] ? {ACC_W{1'b0}} : low_acc_reg) +
-          {{(ACC_W - 2 * BYTE_W - 1) {1'b0}}, low_pair_reg};
-    end
-  end
-
-  // Join the low and cross sums into floor(E_in / 2^16) in two steps
-  // E_in = 2^16 high + 2^9 cross + low, and the cross sum may be negative.
-  reg signed [ACC_W-1:0] middle_reg;
-  reg [ACC_W-1:0] high_hold_reg;
-  reg [ACC_W-1:0] energy_top_reg;
-
-  always @(posedge clk) begin
-    if (energy_last_reg[2]) begin
-      middle_reg <= cross_acc_reg + $signed(
-          {{CROSS_SHIFT{1'b0}}, low_acc_reg[ACC_W-1:CROSS_SHIFT]}
-      );
-      high_hold_reg <= high_acc_reg;
-    end
-    if (energy_last_reg[3]) begin
-      energy_top_reg <= high_hold_reg +
-          $unsigned({{MIDDLE_SHIFT{middle_reg[ACC_W-1]}}, middle_reg[ACC_W-1:MIDDLE_SHIFT]});
-    end
-  end
-
-  // Find the column shift, the bit length of E_in / 2^24
-  reg [SHIFT_W-1:0] top_length;
-  reg [SHIFT_W-1:0] pending_shift_reg;
-
-  integer top_bit;
-  always @(*) begin
-    top_length = {SHIFT_W{1'b0}};
-    for (top_bit = 0; top_bit < TOP_USED; top_bit = top_bit + 1) begin
-      if (energy_top_reg[TOP_DROP+top_bit]) top_length = top_bit[SHIFT_W-1:0] + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (energy_last_reg[4]) pending_shift_reg <= top_length;
-  end
+  brk_stft_energy u_energy (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (scale_valid_reg[SCALE_STAGES-1]),
+      .in_first (scale_first_reg[SCALE_STAGES-1]),
+      .in_last  (scale_last_reg[SCALE_STAGES-1]),
+      .sample_re(scaled_re),
+      .sample_im(scaled_im),
+      .shift    (pending_shift)
+  );
 
   // FFT
   wire                 fft_valid;
@@ -553,7 +560,7 @@ module brk_stft #(
   wire [SHIFT_W-1:0] bin_shift;
   wire [BIN_POWER_W-1:0] power;
 
-  assign bin_shift = fft_first ? pending_shift_reg : column_shift_reg;
+  assign bin_shift = fft_first ? pending_shift : column_shift_reg;
 
   always @(posedge clk) begin
     if (fft_valid) column_shift_reg <= bin_shift;
@@ -628,7 +635,7 @@ module brk_stft #(
     end
   end
 
-  // Add the column shift to 2e
+  // Add the column shift to 2e - 52
   always @(*) begin
     close_info = desc_mem_reg[desc_rd_reg];
     close_info[CI_SCALE_LSB+:SCALE_W] = close_info[CI_SCALE_LSB+:SCALE_W] +

@@ -5,34 +5,43 @@
 module brk_stft_checker #(
     parameter NUM_SLOTS = 8
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               bf_hop_valid,
-    input logic [                        1:0] state,
-    input logic                               ring_rd_en,
-    input logic [`BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
-    input logic                               read_done,
-    input logic                               desc_push,
-    input logic                               desc_pop,
-    input logic [                        2:0] desc_count,
-    input logic                               fft_valid,
-    input logic                               fft_first,
-    input logic                               shift_load,
-    input logic [                        1:0] energy_top,
-    input logic                               power_check,
-    input logic [                       46:0] power_wide,
-    input logic [                        3:0] power_shift,
-    input logic                               column_open,
-    input logic                               bin_valid,
-    input logic [                        1:0] write_bank,
-    input logic [                        6:0] bin_index,
-    input logic [                        1:0] banks_used,
-    input logic                               col_done_valid,
-    input logic [                        1:0] col_info_bank,
-    input logic                               col_rd_en,
-    input logic [                        1:0] col_rd_bank,
-    input logic [         `BRK_STFT_LOG2-1:0] col_rd_addr,
-    input logic                               col_release
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      bf_hop_valid,
+    input logic        [                        1:0] state,
+    input logic                                      ring_rd_en,
+    input logic        [`BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
+    input logic                                      read_done,
+    input logic                                      desc_push,
+    input logic                                      desc_pop,
+    input logic        [                        2:0] desc_count,
+    input logic                                      product_valid,
+    input logic        [         `BRK_STFT_LOG2-1:0] product_sample,
+    input logic                                      delay_valid,
+    input logic        [         `BRK_STFT_LOG2-1:0] delay_index,
+    input logic                                      exponent_found,
+    input logic                                      hold_first,
+    input logic                                      scaled_valid,
+    input logic signed [                       15:0] scaled_re,
+    input logic signed [                       15:0] scaled_im,
+    input logic                                      fft_valid,
+    input logic                                      fft_first,
+    input logic                                      shift_load,
+    input logic        [                        1:0] energy_top,
+    input logic                                      power_check,
+    input logic        [                       46:0] power_wide,
+    input logic        [                        3:0] power_shift,
+    input logic                                      column_open,
+    input logic                                      bin_valid,
+    input logic        [                        1:0] write_bank,
+    input logic        [                        6:0] bin_index,
+    input logic        [                        1:0] banks_used,
+    input logic                                      col_done_valid,
+    input logic        [                        1:0] col_info_bank,
+    input logic                                      col_rd_en,
+    input logic        [                        1:0] col_rd_bank,
+    input logic        [         `BRK_STFT_LOG2-1:0] col_rd_addr,
+    input logic                                      col_release
 );
 
   localparam SLOT_W = $clog2(NUM_SLOTS);
@@ -46,6 +55,8 @@ module brk_stft_checker #(
   logic [7:0] fft_count;
   logic [1:0] next_bank;
   logic shift_pending;
+  logic exponent_pending;
+  logic [127:0] delay_held;
 
   assign next_bank = (oldest_bank == 2'd2) ? 2'd0 : oldest_bank + 2'd1;
 
@@ -56,7 +67,13 @@ module brk_stft_checker #(
       ring_run    <= '0;
       fft_count   <= '0;
       shift_pending <= 1'b0;
+      exponent_pending <= 1'b0;
+      delay_held <= '0;
     end else begin
+      if (exponent_found) exponent_pending <= !hold_first;
+      else if (hold_first) exponent_pending <= 1'b0;
+      if (product_valid) delay_held[product_sample] <= 1'b1;
+      if (delay_valid) delay_held[delay_index] <= 1'b0;
       if (shift_load) shift_pending <= 1'b1;
       else if (fft_valid && fft_first) shift_pending <= 1'b0;
       ready_count <= ready_count + col_done_valid - col_release;
@@ -96,6 +113,36 @@ module brk_stft_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_count != 3'd0)
   else $error("brk_stft: column ends without a descriptor");
+
+  // Each column exponent is found by the time its first delayed sample is scaled
+  assert property (@(posedge clk) disable iff (!rst_n) exponent_found |-> !exponent_pending)
+  else $error("brk_stft: column exponent found before the previous one was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_first |-> exponent_pending || exponent_found)
+  else $error("brk_stft: column scaled before its exponent is found");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exponent_found |-> desc_count != 3'd0 && !desc_push)
+  else $error("brk_stft: column exponent found with no descriptor to take it");
+
+  // The delay RAM reads every product once, before it is written again
+  assert property (@(posedge clk) disable iff (!rst_n)
+      product_valid |-> !delay_held[product_sample])
+  else $error("brk_stft: window product overwritten before it was read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) delay_valid |-> delay_held[delay_index])
+  else $error("brk_stft: window product read before it was written");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      product_valid && delay_valid |-> product_sample != delay_index)
+  else $error("brk_stft: delay RAM read and write of one address in one cycle");
+
+  // Transform input parts lie within 2^14
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scaled_valid |-> scaled_re >= -16'sd16384 && scaled_re <= 16'sd16384 &&
+      scaled_im >= -16'sd16384 && scaled_im <= 16'sd16384)
+  else $error("brk_stft: transform input beyond 2^14");
 
   // Transform frames are whole
   assert property (@(posedge clk) disable iff (!rst_n) fft_valid |-> fft_first == (fft_count == 8'd0))
@@ -164,10 +211,19 @@ bind brk_stft brk_stft_checker #(
     .desc_push     (desc_push),
     .desc_pop      (desc_pop),
     .desc_count    (desc_count_reg),
+    .product_valid (product_valid),
+    .product_sample(product_sample_reg[2]),
+    .delay_valid   (delay_valid),
+    .delay_index   (delay_index),
+    .exponent_found(exponent_found),
+    .hold_first    (hold_first),
+    .scaled_valid  (scale_valid_reg[2]),
+    .scaled_re     (scaled_re),
+    .scaled_im     (scaled_im),
     .fft_valid     (fft_valid),
     .fft_first     (fft_first),
-    .shift_load    (energy_last_reg[4]),
-    .energy_top    (energy_top_reg[23:22]),
+    .shift_load    (u_energy.energy_last_reg[4]),
+    .energy_top    (u_energy.energy_top_reg[23:22]),
     .power_check   (power_valid_reg[3]),
     .power_wide    (u_power.wide),
     .power_shift   (u_power.shift_4_reg),

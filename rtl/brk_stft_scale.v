@@ -1,97 +1,78 @@
-// Bracken-RSP column sample scaling and window
+// Bracken-RSP column sample scaling
 
 module brk_stft_scale (
     input  wire        clk,
-    input  wire [23:0] sample,
-    input  wire [ 4:0] length,
-    input  wire [15:0] window,
+    input  wire [39:0] product,
+    input  wire [ 5:0] exponent,
+    input  wire [ 3:0] shift,
     output wire [15:0] result
 );
 
-  localparam WIDE_W = 39;
+  localparam PRODUCT_W = 40;
+  localparam ALIGN_W = 11;
+  localparam WIDE_W = PRODUCT_W + ALIGN_W;
+  localparam BYTE_W = 8;
+  localparam GUARD_W = BYTE_W;
   localparam WORD_W = 16;
-  localparam PRODUCT_W = 31;
-  localparam WINDOW_SHIFT = 15;
-  localparam EXP_BIAS = 15;
+  localparam COARSE_W = WORD_W + 2 * BYTE_W - 1;
+  localparam AMOUNT_W = 6;
+  localparam [AMOUNT_W:0] DROP_OFFSET = ALIGN_W + GUARD_W;
 
-  localparam [WORD_W-1:0] WORD_MAX = 16'h7fff;
-  localparam [WORD_W-1:0] WORD_MIN = 16'h8000;
+  // Stage 1: whole-byte part of the shift by e + z, with 8 guard bits kept
+  // The product is c G, and v = c G 2^(11 - z), so v / 2^e is c G shifted
+  // right by e + z after the 11-bit alignment below.
+  wire        [      AMOUNT_W-1:0] amount;
+  wire signed [WIDE_W+GUARD_W-1:0] guarded;
+  wire signed [WIDE_W+GUARD_W-1:0] coarse;
+  reg                              coarse_sticky;
+  reg         [      COARSE_W-1:0] coarse_reg;
+  reg                              sticky_reg;
+  reg         [        BYTE_W-6:0] fine_reg;
 
-  // Stage 1: shift by the column exponent
-  wire signed [WIDE_W-1:0] wide;
-  wire signed [WIDE_W-1:0] shifted;
-  wire        [       4:0] exponent;
-  reg                      half;
-  reg                      sticky;
-  wire                     fits;
-  reg         [WORD_W-1:0] word_reg;
-  reg                      round_reg;
-  reg                      high_reg;
-  reg                      low_reg;
+  assign amount  = exponent + {2'b00, shift};
+  assign guarded = $signed({product, {(ALIGN_W + GUARD_W) {1'b0}}});
+  assign coarse  = guarded >>> {amount[AMOUNT_W-1:3], 3'b000};
 
-  assign wide     = $signed({sample, {WINDOW_SHIFT{1'b0}}});
-  assign shifted  = wide >>> length;
-  assign exponent = length - EXP_BIAS[4:0];
-  assign fits     = (&shifted[WIDE_W-1:WORD_W-1]) | ~(|shifted[WIDE_W-1:WORD_W-1]);
-
-  // Find the dropped half and sticky bits of a right shift
+  // Collect the bits below the guard byte
   integer bit_index;
   always @(*) begin
-    half   = 1'b0;
-    sticky = 1'b0;
-    for (bit_index = 0; bit_index < 9; bit_index = bit_index + 1) begin
-      if ((length > EXP_BIAS[4:0]) && (bit_index[4:0] + 5'd1 == exponent)) half = sample[bit_index];
-      if ((length > EXP_BIAS[4:0]) && (bit_index[4:0] + 5'd1 < exponent))
-        sticky = sticky | sample[bit_index];
+    coarse_sticky = 1'b0;
+    for (bit_index = 0; bit_index < PRODUCT_W; bit_index = bit_index + 1) begin
+      if ({1'b0, bit_index[5:0]} + DROP_OFFSET < {1'b0, amount[AMOUNT_W-1:3], 3'b000})
+        coarse_sticky = coarse_sticky | product[bit_index];
     end
   end
 
   always @(posedge clk) begin
-    word_reg  <= shifted[WORD_W-1:0];
-    round_reg <= half & (sticky | shifted[0]);
-    high_reg  <= ~fits & ~shifted[WIDE_W-1];
-    low_reg   <= ~fits & shifted[WIDE_W-1];
+    coarse_reg <= coarse[COARSE_W-1:0];
+    sticky_reg <= coarse_sticky;
+    fine_reg   <= amount[2:0];
   end
 
-  // Stage 2: round and saturate
-  reg [WORD_W-1:0] scaled_reg;
+  // Stage 2: bit part of the shift, with the half and sticky bits
+  wire [COARSE_W-1:0] fine;
+  wire [COARSE_W-1:0] below_mask;
+  reg  [  WORD_W-1:0] word_reg;
+  reg                 half_reg;
+  reg                 rest_reg;
+
+  assign fine       = coarse_reg >> fine_reg;
+  assign below_mask = ~({COARSE_W{1'b1}} << ({2'b00, fine_reg} + 5'd7));
 
   always @(posedge clk) begin
-    if (high_reg) scaled_reg <= WORD_MAX;
-    else if (low_reg) scaled_reg <= WORD_MIN;
-    else if (round_reg && (word_reg != WORD_MAX)) scaled_reg <= word_reg + 1'b1;
-    else scaled_reg <= word_reg;
+    word_reg <= fine[GUARD_W+WORD_W-1:GUARD_W];
+    half_reg <= fine[GUARD_W-1];
+    rest_reg <= sticky_reg | (|(coarse_reg & below_mask));
   end
 
-  // Stage 3: products of the two window bytes
-  localparam BYTE_W = 8;
-  localparam PART_W = WORD_W + BYTE_W + 1;
-  localparam HIGH_W = PRODUCT_W - BYTE_W;
-
-  reg signed [PART_W-1:0] low_part_reg;
-  reg signed [HIGH_W-1:0] high_part_reg;
-
-  always @(posedge clk) begin
-    low_part_reg  <= $signed(scaled_reg) * $signed({1'b0, window[BYTE_W-1:0]});
-    high_part_reg <= $signed(scaled_reg) * $signed({1'b0, window[WORD_W-1:BYTE_W]});
-  end
-
-  // Stage 4: join the byte products
-  reg signed [PRODUCT_W-1:0] product_reg;
-
-  always @(posedge clk) begin
-    product_reg <= $signed({{(PRODUCT_W - PART_W) {low_part_reg[PART_W-1]}}, low_part_reg} +
-                           {high_part_reg, {BYTE_W{1'b0}}});
-  end
-
-  // Stage 5: round the product
+  // Stage 3: round to nearest even
+  // The largest part is 2^14 at most, so the increment never overflows.
   wire [WORD_W-1:0] quotient;
   wire              round_up;
   reg  [WORD_W-1:0] result_reg;
 
-  assign quotient = product_reg[PRODUCT_W-1:WINDOW_SHIFT];
-  assign round_up = product_reg[WINDOW_SHIFT-1] &
-      ((|product_reg[WINDOW_SHIFT-2:0]) | product_reg[WINDOW_SHIFT]);
+  assign quotient = word_reg;
+  assign round_up = half_reg & (rest_reg | quotient[0]);
 
   always @(posedge clk) begin
     result_reg <= quotient + {{(WORD_W - 1) {1'b0}}, round_up};

@@ -89,19 +89,36 @@ def write_window():
     (HERE / "brk_rom_window.v").write_text("\n".join(lines))
 
 
+def column_window():
+    # Floating form: the smallest z that brings G up to 32768, so the taper keeps 16 bits
+    table = [(0, 0)]
+    for n in range(1, 128):
+        square = math.sin(math.pi * n / 128) ** 2
+        shift = 0
+        while round_away(2 ** (15 + shift) * square) < 32768:
+            shift += 1
+        value = 2 ** (15 + shift) * square
+        if abs(value - math.floor(value) - 0.5) < 1e-6:
+            raise ValueError(f"column window entry {n} lies on a tie")
+        table.append((round_away(value), shift))
+    return table
+
+
 def write_hann():
     lines = [HEADER.replace("\n\n", "\n") + "// Bracken-RSP column window ROM\n",
              "module brk_rom_hann (",
              "    input  wire       clk,",
              "    input  wire [6:0] addr,",
-             "    output reg  [15:0] data",
+             "    output reg  [19:0] data",
              ");",
              "",
-             "  reg [15:0] table_value;",
+             "  reg [19:0] table_value;",
              "",
              "  always @(*) begin"]
-    entries = [(n, hex16(w)) for n, w in enumerate(window(128))]
-    lines += case_block("    ", "addr", 7, entries)
+    entries = [(n, f"{{4'd{shift}, {hex16(mantissa)}}}") for n, (mantissa, shift) in enumerate(column_window())]
+    block = case_block("    ", "addr", 7, entries)
+    block[-2] = "      default: table_value = 20'h0_0000;"
+    lines += block
     lines += ["  end", "", "  // Register the output", "  always @(posedge clk) begin",
               "    data <= table_value;", "  end", "", "endmodule", ""]
     (HERE / "brk_rom_hann.v").write_text("\n".join(lines))

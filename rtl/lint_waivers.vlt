@@ -11,6 +11,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_ram_1*.v" -match "*'line_out'*"
 // upper bits of the rounded product are sign copies and are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_ingest_readout.v" -match "*rounded_*"
 
+// The scaled column sample lies in 16 bits, so the coarse shift keeps only
+// the word, its guard byte and the sign copies just above them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_stft_scale.v" -match "*'coarse'*"
+
 // Each unit takes only its own fields of the per-hop set
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_stft.v" -match "*'hop_evt_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'hop_evt_cfg'*"
