@@ -17,18 +17,27 @@ def rne(value, shift):
     return q
 
 
-def sat(value, width):
-    low = -(1 << (width - 1))
-    high = (1 << (width - 1)) - 1
-    return max(low, min(high, value))
-
-
 def round_away(value):
     return int(math.floor(value + 0.5)) if value >= 0 else -int(math.floor(-value + 0.5))
 
 
-def hann(n):
-    return round_away(32768 * math.sin(math.pi * n / STFT_N) ** 2)
+def window(n):
+    """Column window in floating form: (G(n), z(n))."""
+    if n == 0:
+        return 0, 0
+    square = math.sin(math.pi * n / STFT_N) ** 2
+    shift = 0
+    while round_away(2 ** (15 + shift) * square) < 32768:
+        shift += 1
+    return round_away(2 ** (15 + shift) * square), shift
+
+
+WINDOW = [window(n) for n in range(STFT_N)]
+
+
+def width(value):
+    # Bits of a two's complement value without its sign
+    return value.bit_length() if value >= 0 else (-value - 1).bit_length()
 
 
 def twiddle(m, size):
@@ -76,31 +85,32 @@ def bit_length(value):
 def column(samples, gaps, fill, maximum):
     """Return (bins, column scale, gap count) for 128 ring samples, oldest first.
 
-    samples is a list of (re, im) pairs and gaps a list of gap flags.
+    samples is a list of (re, im) pairs and gaps a list of gap flags. The slot
+    maximum travels with the slot information but takes no part in the column.
     """
-    length = bit_length(maximum)
-    exponent = length - 15
+    del maximum
     zero_below = STFT_N - fill
     gap_count = 0
-    points = []
+    windowed = []
     for j in range(STFT_N):
         if j < zero_below:
             c = (0, 0)
         else:
             c = samples[j]
             gap_count += gaps[j]
-        if exponent <= 0:
-            u = tuple(sat(part << -exponent, 16) for part in c)
-        else:
-            u = tuple(sat(rne(part, exponent), 16) for part in c)
-        points.append(tuple(rne(part * hann(j), 15) for part in u))
+        mantissa, shift = WINDOW[j]
+        windowed.append(tuple((part * mantissa) << (11 - shift) for part in c))
+    peak = max(width(part) for point in windowed for part in point)
+    exponent = max(0, peak - 14)
+    points = [tuple(rne(part, exponent) for part in point) for point in windowed]
+    assert all(-(1 << 14) <= part <= (1 << 14) for point in points for part in point)
     spectrum = fft(points)
     energy = sum(xr * xr + xi * xi for xr, xi in points)
     shift = max(0, bit_length(energy) - 24)
     bins = [rne(xr * xr + xi * xi, shift) for xr, xi in spectrum]
     assert all(b < (1 << 32) for b in bins), "column bin reaches 2^32"
     check_parseval(bins, energy, shift)
-    return bins, 2 * exponent + shift, gap_count
+    return bins, 2 * exponent + shift - 52, gap_count
 
 
 def check_parseval(bins, energy, shift):

@@ -90,6 +90,7 @@ module tb_stft;
   reg     [ COL_INFO_W-3:0] expect_info      [$];
   reg     [BIN_POWER_W-1:0] expect_bins      [$] [STFT_N];
   int                       errors = 0;
+  int                       actual_fd = 0;
   int                       columns_seen = 0;
   int                       columns_read = 0;
   int                       reads_done = 0;
@@ -155,6 +156,8 @@ module tb_stft;
     reg [31:0] im;
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "give +vectors=DIR");
     load_expected();
+    actual_fd = $fopen({vector_dir, "/stft_actual.txt"}, "w");
+    if (actual_fd == 0) $fatal(1, "cannot write %s/stft_actual.txt", vector_dir);
     fd = $fopen({vector_dir, "/stft_in.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/stft_in.txt", vector_dir);
     code = $fscanf(fd, "%d", num_hops);
@@ -244,6 +247,11 @@ module tb_stft;
                  ));
           end
         end
+        // Keep the streamed column for the float64 check
+        $fwrite(actual_fd, "%0h %0h %0h", col_info[CI_HOP_LSB+:32], col_info[CI_SLOT_LSB+:4],
+                col_info[CI_SCALE_LSB+:SCALE_W]);
+        for (int k = 0; k < STFT_N; k++) $fwrite(actual_fd, " %0h", stream_bins[k]);
+        $fwrite(actual_fd, "\n");
         read_queue.push_back(n);
         bank_queue.push_back(col_info[CI_BANK_LSB+:2]);
       end
@@ -345,6 +353,7 @@ module tb_stft;
         repeat (20) @(posedge clk);
         if (columns_seen != num_columns) fail("extra columns at the end");
         if (reads_done != num_hops) fail("read_done count differs from the hop count");
+        $fclose(actual_fd);
         if (errors == 0) $display("tb_stft: PASS (%0d columns)", columns_seen);
         else begin
           $error("tb_stft: %0d errors", errors);
