@@ -45,10 +45,9 @@ module brk_feat_code (
   assign normal   = extended >> lead_reg;
   assign level    = {2'b00, lead_reg} + CODE_BIAS + {scale_reg[SCALE_W-1], scale_reg};
 
-  // Clamp a negative level to zero
+  // Give a negative level the zero code, below every code of level 0
   always @(posedge clk) begin
-    if (lead_zero_reg) code_reg <= 16'd0;
-    else if (level[LEVEL_W-1]) code_reg <= {7'd0, normal[MANT_W-1:0]};
+    if (lead_zero_reg || level[LEVEL_W-1]) code_reg <= 16'd0;
     else code_reg <= {level[LEVEL_W-2:0], normal[MANT_W-1:0]};
   end
 
