@@ -20,7 +20,8 @@ def energy_code(value, scale):
     p = value.bit_length() - 1
     below = value - (1 << p)
     mant = below >> (p - 9) if p >= 9 else below << (9 - p)
-    return 512 * max(0, p + scale + 17) + mant
+    level = p + scale + 17
+    return 0 if level < 0 else 512 * level + mant
 
 
 def rne(value, shift):

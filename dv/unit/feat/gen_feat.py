@@ -99,7 +99,7 @@ def main():
             info = {
                 "hop": hop, "slot": slot, "gen": generation[slot], "live": int(rng.random() < 0.8),
                 "manual": rng.randint(0, 1), "valid": int(rng.random() < 0.85),
-                "scale": rng.choice([-30, 32, rng.randint(-30, 32), rng.randint(-30, 32)]), "gaps": rng.randint(0, 128),
+                "scale": rng.choice([-52, 30, rng.randint(-52, 30), rng.randint(-52, 30)]), "gaps": rng.randint(0, 128),
                 "range": rng.randint(0, 255), "angle": rng.randint(0, 15), "span": rng.randint(1, 8),
                 "clip": rng.randint(0, 15),
             }
