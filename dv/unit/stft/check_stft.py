@@ -103,9 +103,7 @@ def main():
             print(f"check_stft: FAIL: column of hop {got_hop:x} slot {got_slot} where hop {hop:x} "
                   f"slot {slot} was driven")
             return 1
-        if fill < STFT_N:
-            partial += 1
-            continue
+        partial += fill < STFT_N
         error = worst_error(c, power, scale)
         directed = ":" in case
         if directed:
@@ -114,7 +112,7 @@ def main():
         if error > DB_TOLERANCE:
             misses += 1
             print(f"check_stft: miss: {case} hop {hop:x} slot {slot} off by {error:.3f} dB")
-    print(f"check_stft: {partial} partly filled columns not held to the dB target, "
+    print(f"check_stft: {partial} of the columns partly filled, "
           f"worst directed edge column {worst_directed:.3f} dB")
     if misses:
         print(f"check_stft: FAIL ({misses} columns miss)")
