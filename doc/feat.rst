@@ -63,9 +63,10 @@ first read of the next, so back-to-back columns never wait.
 
 ``brk_feat_code`` forms each energy code in two stages: the leading one of the
 sum, then the mantissa and the level p + g + 17 from the column scale g of
-``col_info``. A negative level leaves the mantissa alone as the code, so a
-zero code does not mean S0 = 0. The zero flag and sh are found from S0
-instead.
+``col_info``. A negative level gives the code 0, which lies below every code
+of level 0, so codes keep their order down to the smallest columns. A zero
+code therefore does not mean S0 = 0, and the zero flag and sh are found from
+S0 instead.
 
 Up to four column contexts are held. Each is written at cycle 7 and retired
 with its ``feat_valid``, so the read pass, the moments and the division of
@@ -144,7 +145,7 @@ fixed seed with ``dv/unit/feat/gen_feat.py``, whose model is written from the
 specification. The columns are tone-like, random, sparse, single-bin at
 v = -64, v = 63 and elsewhere, all-zero, faint (below the floor), near full
 scale and invalid, with generation changes and band edges that are empty,
-cover everything or sit on -64 and 63. Column scales of -30, 32 and values
+cover everything or sit on -64 and 63. Column scales of -52, 30 and values
 between give some codes a negative level. The testbench writes each column in
 bit-reversed bin order as the column engine does, serves the reads from a
 ``brk_ram_1r1w``, applies random backpressure and compares every feature set,
@@ -152,3 +153,11 @@ centroid and stream beat bit for bit. Columns missing from the stream must
 match the ``spec_drop`` count exactly. ``make test-feat_large_drop`` and
 ``make test-feat_small_drop`` hold the sink off at the start so the FIFO fills
 and whole columns are dropped, and fail if none is.
+
+``make test-feat_code`` drives ``brk_feat_code`` alone with 19,156 values
+from ``dv/unit/feat/gen_feat_code.py``. They cover every column scale of the
+7-bit field (-64 to 63), every leading-one position of the 39-bit sum with the
+smallest, the largest and two random values below it, and zero. Each code is
+compared with the code of the specification, which the generator computes on
+its own. ``dv/unit/feat/check_feat_code.py`` then sorts the values by Q 2^g
+and fails if a code of the RTL ever falls as Q 2^g grows.

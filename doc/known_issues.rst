@@ -52,17 +52,12 @@ other kind is not excused.
        window. Partly filled columns are invalid and are held to the Parseval
        bound only; held to the dB target as a trial, one 16-sample column of
        ``test-top-large-eight-slots`` missed by 0.498 dB.
-   * - Accuracy of energy only at the window edges
+   * - Hop maxima of the beamformer
      - Weakness
-     - Synthetic columns whose energy lies only under the outer taper of the
-       window can miss 0.25 dB, because the windowed samples there keep few
-       bits. No plant scenario has shown it since the column shift was added.
-   * - Energy codes of very small columns
-     - Weakness
-     - The code clamps p + g + 17 at zero, so for values with p + g + 17
-       below zero the code is the mantissa alone and the order of codes is
-       not kept. Real columns stay above that range by estimate; it has not
-       been checked exhaustively.
+     - Columns are scaled from their windowed samples, so no output depends
+       on the eight hop maxima that the beamformer keeps for each slot and
+       passes to the column engine. The storage and its field of the slot
+       information remain until the beamformer is changed.
    * - Reset value of ``FLOOR``
      - Weakness
      - At its reset value (0x5000) the floor lies below the noise-only

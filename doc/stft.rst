@@ -33,18 +33,19 @@ fetched two cycles ahead, so slots follow each other without a gap.
      - 1,028
      - 260
    * - First bin of slot s on ``col_bin_*``
-     - 167 + 128 s
+     - 298 + 128 s
      -
      -
    * - ``col_done_valid`` of slot s
-     - 295 + 128 s
-     - 295 to 1,191
-     - 295 to 423
+     - 426 + 128 s
+     - 426 to 1,322
+     - 426 to 554
 
 The figures were measured by ``make test-stft_large`` and
-``make test-stft_small``. They include the fixed latency of ``brk_fft_sdf``
-(150 cycles from the first input point to the first output point), so they
-move with it.
+``make test-stft_small``. They include the 131 cycles for which the window
+products of a column wait for its exponent and the fixed latency of
+``brk_fft_sdf`` (150 cycles from the first input point to the first output
+point), so they move with either.
 
 A new hop is accepted from the cycle of ``read_done`` on. Columns of the new
 hop then follow the last column of the old one without a gap, and the
@@ -54,8 +55,11 @@ sample until its ``col_done_valid``.
 Sample pipeline
 ---------------
 
-Ring data arrive two cycles after each read. Every sample then takes the same
-path, one sample a cycle.
+Ring data arrive two cycles after each read, together with the window entry
+G(j) and z(j) from ``brk_rom_hann``. Every sample then takes the same path,
+one sample a cycle. The column exponent e depends on every windowed sample of
+the column, so the window products are held in a delay RAM until the last
+sample of the column has been seen.
 
 .. list-table::
    :header-rows: 1
@@ -65,17 +69,30 @@ path, one sample a cycle.
    * - Ring data
      - Samples below 128 minus the fill count replaced by zero, gap flags of
        the others counted
+   * - Product 1
+     - Products of the three bytes of c(j) with G(j), 8 x 16 bits each
+   * - Product 2
+     - The low product shifted down by a byte and added to the middle one
+   * - Product 3
+     - The high product added to the carry part, giving c(j) G(j) in 40 bits.
+       The word {z(j), both products} is written to the delay RAM at address j
+   * - Peak 1
+     - Bits of each part without its sign, and a zero flag
+   * - Peak 2
+     - wd of the larger part of v(j), which is that count plus 11 - z(j), or
+       0 for a zero part
+   * - Peak 3
+     - Running largest K, and e = max(0, K - 14) at the last sample
+   * - Delay
+     - Read of address j 127 cycles after its write, through the RAM's two
+       output registers and one more register
    * - Scale 1
-     - Shift of c x 2^15 right by the bit length b of the slot maximum, with
-       the half and sticky bits of the dropped part
+     - Shift amount e + z(j), and the whole-byte part of the right shift of
+       c(j) G(j) 2^11, with a guard byte and the sticky bit of the rest
    * - Scale 2
-     - Round to nearest even and saturate to 16 bits
-   * - Window 1
-     - Products with the two bytes of H(j), 16 x 8 bits each
-   * - Window 2
-     - Sum of the byte products
-   * - Window 3
-     - RNE(., 15)
+     - Bit part of the shift, with the half and sticky bits
+   * - Scale 3
+     - RNE(., e), which is x(j)
    * - Transform
      - ``brk_fft_sdf`` with LOG2_SIZE 7 and OUT_W 23, bit-reversed output
    * - Power 1
@@ -90,9 +107,18 @@ path, one sample a cycle.
    * - Power 5
      - Right shift by s, with bit 0 cleared after a tie
 
-Shifting c x 2^15 right by b gives both cases of the specification in one
-shifter: for b of 15 or less nothing is dropped, which is the exact left shift
-by -e, and above 15 the dropped bits are exactly those of RNE(c, e).
+The product stages are followed by the peak stages, whose exponent is ready in
+the cycle in which the first sample of the column leaves the delay. The first
+sample takes e directly from the peak stages, and the column keeps it for its
+other 127 samples, so the next column's exponent can be found while the old
+one is still in use. The read of address j always comes one cycle before the
+next column can write it.
+
+Shifting c(j) G(j) 2^11 right by e + z(j) gives v(j) 2^-e, because
+v(j) = c(j) G(j) 2^(11 - z(j)). For e + z(j) of 11 or less only zero bits are
+dropped, which is the exact case e = 0 of the specification. The largest
+part of x is 2^14 at most, so the rounding increment never overflows and
+nothing saturates.
 
 The power stages round by adding half a step before the shift. A tie has then
 already rounded up, so an odd result is made even by clearing bit 0 instead of
@@ -101,8 +127,8 @@ by a second carry. For s = 0 nothing is added and no tie is flagged.
 Input energy and column shift
 -----------------------------
 
-The windowed samples also feed the input energy E_in, alongside the transform
-input.
+The transform input x also feeds the input energy E_in in
+``brk_stft_energy``.
 
 .. list-table::
    :header-rows: 1
@@ -129,9 +155,10 @@ ahead of the transform's first output. The power stages take it with that
 output and keep it for the column's 128 bins, so the next column's shift can
 be found while the old one is still in use.
 
-The descriptor queue holds 2e in the scale field. When the last bin of a
-column is written, s is added, and ``col_info`` carries the column scale
-g = 2e + s as a signed 7-bit field.
+The descriptor of a column is queued at its last ring sample, and 2e - 52 is
+written into its scale field six cycles later, when e is found. When the last
+bin of a column is written, s is added, and ``col_info`` carries the column
+scale g = 2e + s - 52 as a signed 7-bit field.
 
 Column buffer
 -------------
@@ -157,6 +184,13 @@ Checks
   cycles, and ``read_done`` never falls inside a column;
 * the descriptor queue neither overflows nor underflows, and transform frames
   stay whole;
+* every column exponent is found by the first scaled sample of its column
+  and taken before the next exponent is found, and the descriptor it is
+  written to is queued;
+* every window product is read from the delay RAM exactly once, after its
+  write and before the next write of its address, and never in the cycle of
+  a write of the same address;
+* every part of the transform input lies from -2^14 to 2^14;
 * every column shift is found before the first transform output of its
   column and taken before the next shift is found, E_in stays below 2^38, and
   no column bin reaches 2^32;
@@ -174,9 +208,20 @@ DFT. The testbench serves ring reads from a ``brk_ram_1r1w``, acts as the
 feature pass with a random delay before each column read, and compares every
 streamed bin, every read-back bin and every ``col_info`` field bit for bit.
 The model also checks every column against the Parseval bound of the
-specification. The cases include a zero maximum (e = -15), the largest maximum
-(e = 9), both sides of e = 0, faint columns far below the slot maximum,
-columns whose samples sit under the taper of the window, a full-scale tone,
-partly filled rings with stale data below the fill count, and gap counts on
-both sides of the gap limit. With the default seed the shifts used lie between
-0 and 13, and the generator prints the shifts it used.
+specification.
+
+The random cases include a zero column, full-scale samples, faint columns far
+below the largest sample, columns whose samples sit under the taper of the
+window, a full-scale tone, partly filled rings with stale data below the fill
+count, and gap counts on both sides of the gap limit. Directed columns follow
+them in extra hops. Their energy lies only in the newest or only in the oldest
+8, 16 or 32 samples, as a tone or as random values, at amplitudes of 1, 3, 40,
+2^12, 2^20 and 2^23 - 1. Three more columns put a full-scale sample at j = 1
+to 3, where the window is nearly zero, beside a faint column.
+
+After the simulation ``dv/unit/stft/check_stft.py`` holds every streamed
+column, partly filled ones included, to SciPy's stft with the periodic Hann
+window in float64: every bin within 40 dB of the column peak must lie within
+0.25 dB. It prints the worst error of every directed column. With the default
+seed the worst directed column is 0.034 dB off in ``make test-stft_large``
+and 0.022 dB off in ``make test-stft_small``.

@@ -221,9 +221,11 @@ top-level tests compare them bit-exact with the model.
    * - ``brk_track_cfar``
      - The 24-bit pieces are multiplied in 12-bit halves one cycle early
      - None
-   * - ``brk_stft_scale``
-     - The window product is formed from two byte products
-     - Columns one cycle later
+   * - ``brk_stft_product``, ``brk_stft_scale``
+     - The window product is formed from three byte products joined over two
+       cycles, and the shift by the column exponent takes a whole-byte and a
+       bit stage
+     - Included in the column schedule of ``doc/stft.rst``
    * - ``brk_feat_moments``
      - Both moment products are formed from two halves of Q(v)
      - Feature sets one cycle later

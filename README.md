@@ -29,7 +29,8 @@ s_apb ──► registers: shadow and active sets, status, counters             
   death counts, manual slots and held slots; per-slot generation numbers.
 - Beamformer with centre-referenced steering and the TX1 phase correction by
   each slot's Doppler centroid.
-- Block-floating-point STFT with the column scaled by its input energy,
+- Block-floating-point STFT with each column scaled from its windowed
+  samples and its input energy,
   features (energies, centroid, spread, 10% and 90% envelopes, swing) and a
   fall state machine with hysteresis and timers in hops.
 - APB4 registers with shadow sets applied at hop boundaries, AXI4-Stream
