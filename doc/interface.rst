@@ -1131,7 +1131,7 @@ the last read of the sample it held before.
 
 *Columns and features.* The column engine reads the rings of hop h until
 R(h) = V(h) + 4 + 128 S. The feature set of slot s of hop h leaves in cycle
-V(h) + 462 + 128 s, the last one in F(h) = V(h) + 334 + 128 S.
+V(h) + 593 + 128 s, the last one in F(h) = V(h) + 465 + 128 S.
 
 *Tracker.* The tracker runs for hop h when TRACK_EN is set in the hop's set and
 the hop's last slow-time sample is not a gap. For such a hop, with D the d of
