@@ -52,21 +52,27 @@ def sdf_frame(rng, size, index):
         imag[position] = rng.integers(-32768, 32768)
         return kind, real, imag
     if size == 128:
-        # Column samples u(j), windowed by H(j) as the spectrogram column does
-        hann = fft_model.window_table(128)
+        # Column input x(j): any shape, each part within 2^14
+        bound = 1 << 14
+        n = np.arange(size)
         if kind == "zero":
             lanes = [np.zeros(size, dtype=np.int64)] * 2
         elif kind == "full":
-            lanes = [np.where(rng.integers(0, 2, size) == 1, 32767, -32768) for _ in range(2)]
+            lanes = [np.where(rng.integers(0, 2, size) == 1, bound, -bound) for _ in range(2)]
         elif kind == "tone":
-            n = np.arange(size)
             phase = 2 * math.pi * rng.uniform(-64, 64) * n / size
-            lanes = [np.round(32767 * np.cos(phase)).astype(np.int64),
-                     np.round(32767 * np.sin(phase)).astype(np.int64)]
+            lanes = [np.round(bound * np.cos(phase)).astype(np.int64),
+                     np.round(bound * np.sin(phase)).astype(np.int64)]
+        elif index % 12 == 4:
+            # Both parts at the bound where the first twiddle step turns them by 45 degrees
+            lanes = [np.zeros(size, dtype=np.int64) for _ in range(2)]
+            for lane in lanes:
+                lane[[8, 72]] = bound
+                lane[[40, 104]] = -bound
+            kind = "rotation"
         else:
-            lanes = [rng.integers(-32768, 32768, size) for _ in range(2)]
-        real, imag = (fft_model.rne(lane * hann, 15) for lane in lanes)
-        return kind, real, imag
+            lanes = [rng.integers(-bound, bound + 1, size) for _ in range(2)]
+        return kind, lanes[0], lanes[1]
     real = fft_model.ingest_window(adc_lane(rng, size, kind))
     imag = fft_model.ingest_window(adc_lane(rng, size, kind))
     return kind, real, imag
