@@ -17,8 +17,9 @@ radix-2^2 step and odd stages the second, which also multiplies the fourth
 quarter by -j. After every odd stage except the last, ``brk_fft_twiddle``
 multiplies by T of the step's size and rounds each part with RNE(., 14). For
 M = 512 the last stage is a radix-2 butterfly that halves its outputs with
-RNE(., 1). No stage saturates, because the Hann window keeps every value in
-range.
+RNE(., 1). No stage saturates. In the range FFT the Hann window keeps every
+value in range, and the column input keeps each part within 2^14, which leaves
+room for the growth of the complex magnitude in every step.
 
 .. list-table::
    :header-rows: 1
@@ -224,7 +225,10 @@ seed (``SEED``).
    * - ``test-fft_sdf_512``, ``test-fft_sdf_256``, ``test-fft_sdf_128``
      - 36 frames: windowed random samples, windowed tones, full-scale
        square waves, impulses and zeros, with gaps of none, one, a few and
-       more than L cycles between frames, and random data in the gaps
+       more than L cycles between frames, and random data in the gaps. At
+       128 points the frames are column inputs of any shape within 2^14
+       instead, one of them with both parts at the bound where the first
+       twiddle step turns them by 45 degrees
    * - ``test-rfft_large``, ``test-rfft_small``
      - 16 chirps of four windowed lanes, with read-outs back to back, one
        cycle apart, up to 64 cycles apart and drained, from a random start
