@@ -59,8 +59,8 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` with the coverage cases
-and exclusions of this folder. On 8 cores the run took about 9 minutes of
-wall time (555 s of test runs, 36 minutes of CPU).
+and exclusions of this folder. With three runs at a time (``COV_JOBS=3``) on
+a shared machine the test runs took 2,117 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -69,14 +69,14 @@ wall time (555 s of test runs, 36 minutes of CPU).
      - Lines
      - Branches
    * - Small
-     - 2361 of 2367 (99.7%)
-     - 2022 of 2036 (99.3%)
+     - 2385 of 2390 (99.8%)
+     - 2052 of 2066 (99.3%)
    * - Large
-     - 2725 of 2806 (97.1%)
-     - 2419 of 2502 (96.7%)
+     - 2749 of 2829 (97.2%)
+     - 2449 of 2532 (96.7%)
    * - Both builds merged
-     - 3002 of 3083 (97.4%)
-     - 2700 of 2783 (97.0%)
+     - 3026 of 3106 (97.4%)
+     - 2730 of 2813 (97.0%)
 
 Every file is at 100% except these:
 
@@ -109,11 +109,6 @@ Every file is at 100% except these:
      - 100%, 98.7%
      - The saturated length of a stray-strobe run, which needs more than 15
        strays in a row without a re-anchor.
-   * - ``brk_stft_scale.v``
-     - 95.2%, 100%
-     - 95.2%, 100%
-     - The high saturation of a scaled ring sample, which needs a component
-       within half a step of 2^b.
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
@@ -193,9 +188,9 @@ groups:
      - ``brk_event.v``, ``brk_stft.v``, ``brk_track.v``
      - No transition produces the unused encodings
    * - Unreachable saturations
-     - ``brk_feat.v``, ``brk_stft_scale.v``
-     - The arithmetic keeps the spread, the returned centroid and the low
-       end of the scaled sample inside their ranges
+     - ``brk_feat.v``
+     - The arithmetic keeps the spread and the returned centroid inside
+       their ranges
    * - Arms fixed by NUM_TX
      - ``brk_bf.v``, ``brk_ingest_desc.v``, ``brk_ingest_timeline.v``
      - Excluded only in the build that cannot take them

@@ -116,7 +116,7 @@ next column can write it.
 
 Shifting c(j) G(j) 2^11 right by e + z(j) gives v(j) 2^-e, because
 v(j) = c(j) G(j) 2^(11 - z(j)). For e + z(j) of 11 or less only zero bits are
-dropped, which is the exact case e = 0 of the specification. The largest
+dropped, so the result is exact, as it must be for e = 0. The largest
 part of x is 2^14 at most, so the rounding increment never overflows and
 nothing saturates.
 
