@@ -56,8 +56,9 @@ other kind is not excused.
      - Weakness
      - Columns are scaled from their windowed samples, so no output depends
        on the eight hop maxima that the beamformer keeps for each slot and
-       passes to the column engine. The storage and its field of the slot
-       information remain until the beamformer is changed.
+       passes to the column engine. Synthesis of the whole build removes
+       them, but the RTL of the beamformer, its unit synthesis and the field
+       of the slot information still carry them.
    * - Reset value of ``FLOOR``
      - Weakness
      - At its reset value (0x5000) the floor lies below the noise-only

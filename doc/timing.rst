@@ -40,22 +40,22 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 183,413
-     - 239,636
+     - 184,664
+     - 235,788
    * - Registers
-     - 47,427
-     - 57,055
+     - 47,124
+     - 55,193
    * - Area in um^2, macros included
-     - 36,912
-     - 61,394
+     - 37,511
+     - 61,257
    * - Macros
-     - 29 (2 x 256x64 RAM, 26 x 128x64 and 1 x 64x64 register files)
-     - 87 (4 x 256x64 RAM, 82 x 128x64 and 1 x 64x64 register files)
+     - 31 (2 x 256x64 RAM, 28 x 128x64 and 1 x 64x64 register files)
+     - 89 (4 x 256x64 RAM, 84 x 128x64 and 1 x 64x64 register files)
    * - Shortest period by the layout estimate
-     - 1,043 ps
-     - 912 ps
+     - 1,028 ps
+     - 874 ps
    * - Worst setup slack at 1,666 ps
-     - +333 ps
+     - +389 ps
      - +387 ps
    * - Measured by
      - ``make synth-small``
@@ -68,10 +68,10 @@ one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
 Worst paths
 -----------
 
-In the small build the worst paths start at the port budgets: the APB select
-and address into the error counters and shadow registers (+333 ps and
-+350 ps), and ``adc_tx_index`` through the hop-end capture into the per-hop
-settings of ``brk_stft``, ``brk_track`` and ``brk_feat`` (+344 ps and more).
+In the small build the worst paths start at the port budgets:
+``adc_tx_index`` through the hop-end capture into the active per-hop and
+per-chirp settings of ``brk_regs`` (+389 ps and more), and the APB address
+into the shadow registers (+394 ps).
 
 In the large build the ten worst endpoints are the address pins of the 32
 background macros of ``brk_clutter`` (+387 ps). Each address bit leaves a
@@ -93,7 +93,9 @@ Each unit was synthesized apart with ``make synth-units BUILD=small`` and
 ``make synth-units BUILD=large``, which run ``make synth-unit`` for every unit
 and print the table below (``build/synth/units-<build>.txt``). A unit built
 apart is not optimized across its ports, so the sums are a little above the
-figures of the whole build.
+figures of the whole build. The ``brk_stft`` row was measured again with
+``make synth-unit UNIT=brk_stft`` in both builds after its columns came to be
+scaled from their windowed samples, and the sums include it.
 
 .. list-table::
    :header-rows: 1
@@ -134,10 +136,10 @@ figures of the whole build.
      - 5,316
      - 29,237
    * - ``brk_stft``
-     - 9,660
-     - 46,454
-     - 10,024
-     - 47,770
+     - 10,054
+     - 48,280
+     - 10,274
+     - 49,287
    * - ``brk_feat``
      - 3,181
      - 14,470
@@ -149,14 +151,14 @@ figures of the whole build.
      - 4,057
      - 14,436
    * - Sum
-     - 47,665
-     - 221,231
-     - 57,344
-     - 266,031
+     - 48,059
+     - 223,057
+     - 57,594
+     - 267,548
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and
-spectrogram buffers, the FFT delay lines of 128 words and more, and the record
+spectrogram buffers, the delay of the column engine's window products, the FFT delay lines of 128 words and more, and the record
 FIFO of ``brk_event``. The FFT delay lines of fewer than 128 words hold 9,370
 registers in the small build and 9,624 in the large one. Many of the other
 registers are pipeline stages, above all the split adders and products of the

@@ -43,10 +43,10 @@ s_apb ──► registers: shadow and active sets, status, counters             
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner | +333 ps | +387 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 183,413 (29 macros) | 239,636 (87 macros) | | same |
-| Registers | 47,427 | 57,055 | | same |
-| Area, macros included | 36,912 um² | 61,394 um² | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner | +389 ps | +387 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 184,664 (31 macros) | 235,788 (89 macros) | | same |
+| Registers | 47,124 | 55,193 | | same |
+| Area, macros included | 37,511 um² | 61,257 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every full column of every top-level test | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
 | RTL line and branch coverage | 99.8% and 99.3% | 97.2% and 96.7% | 90% | `make coverage` |
