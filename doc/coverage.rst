@@ -60,7 +60,11 @@ Results
 
 The figures below were measured by ``make coverage`` with the coverage cases
 and exclusions of this folder. With three runs at a time (``COV_JOBS=3``) on
-a shared machine the test runs took 2,117 s of wall time.
+a shared machine the test runs took 1,346 s of wall time. The three tests
+listed as failing in the known issues (``test-top-small-overrun``,
+``test-top-large-overrun`` and ``test-top-large-min-spacing``) failed in that
+run and wrote no coverage data, so the target ended with FAIL and the figures
+come from the other 74 runs.
 
 .. list-table::
    :header-rows: 1
@@ -69,14 +73,14 @@ a shared machine the test runs took 2,117 s of wall time.
      - Lines
      - Branches
    * - Small
-     - 2385 of 2390 (99.8%)
-     - 2052 of 2066 (99.3%)
+     - 2406 of 2411 (99.8%)
+     - 2059 of 2074 (99.3%)
    * - Large
-     - 2749 of 2829 (97.2%)
-     - 2449 of 2532 (96.7%)
+     - 2775 of 2850 (97.4%)
+     - 2462 of 2540 (96.9%)
    * - Both builds merged
-     - 3026 of 3106 (97.4%)
-     - 2730 of 2813 (97.0%)
+     - 3052 of 3127 (97.6%)
+     - 2743 of 2821 (97.2%)
 
 Every file is at 100% except these:
 
@@ -89,8 +93,8 @@ Every file is at 100% except these:
      - What is missed
    * - ``brk_rom_corr.v``
      - not in the build
-     - 43.2%, 41.4%
-     - The TX1 correction of 75 of the 128 centroid values. The runs return
+     - 47.0%, 45.3%
+     - The TX1 correction of 70 of the 128 centroid values. The runs return
        only the centroids of their own scenes.
    * - ``brk_bf_mac.v``
      - 100%, 66.7%
@@ -98,8 +102,8 @@ Every file is at 100% except these:
      - Saturation of a ring sample. No small-build stimulus drives a
        beamformed sum past 24 bits.
    * - ``brk_regs.v``
-     - 95.9%, 90.9%
-     - 95.9%, 90.9%
+     - 96.0%, 91.1%
+     - 96.0%, 91.1%
      - Reads of ``BUILD``, ``VERSION``, ``HOP``, ``LAST_HOP``,
        ``ALARM_SLOTS``, ``GAP_LIMIT`` and ``SLOT_STATE``, and a byte strobe
        held low. The top-level testbench drives every strobe and reads only
@@ -109,6 +113,11 @@ Every file is at 100% except these:
      - 100%, 98.7%
      - The saturated length of a stray-strobe run, which needs more than 15
        strays in a row without a re-anchor.
+   * - ``brk_ingest_desc.v``
+     - 100%, 97.7%
+     - 100%, 100%
+     - The TX1 arm of the channel-vector group select, which one TX never
+       takes. It has no exclusion.
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
