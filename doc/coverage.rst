@@ -60,11 +60,13 @@ Results
 
 The figures below were measured by ``make coverage`` with the coverage cases
 and exclusions of this folder. With three runs at a time (``COV_JOBS=3``) on
-a shared machine the test runs took 1,346 s of wall time. The three tests
-listed as failing in the known issues (``test-top-small-overrun``,
-``test-top-large-overrun`` and ``test-top-large-min-spacing``) failed in that
-run and wrote no coverage data, so the target ended with FAIL and the figures
-come from the other 74 runs.
+a shared machine the test runs took 1,346 s of wall time. The cases
+``test-top-small-overrun``, ``test-top-large-overrun`` and
+``test-top-large-min-spacing`` failed in that run, because the paced model of
+the time still freed channel-vector groups by any release. They wrote no
+coverage data, so the target ended with FAIL and the figures come from the
+other 74 runs. The cases at and below the corrected minimum spacing were not
+yet part of the run.
 
 .. list-table::
    :header-rows: 1
