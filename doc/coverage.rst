@@ -59,8 +59,14 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` with the coverage cases
-and exclusions of this folder. On 8 cores the run took about 9 minutes of
-wall time (555 s of test runs, 36 minutes of CPU).
+and exclusions of this folder. With three runs at a time (``COV_JOBS=3``) on
+a shared machine the test runs took 1,346 s of wall time. The cases
+``test-top-small-overrun``, ``test-top-large-overrun`` and
+``test-top-large-min-spacing`` failed in that run, because the paced model of
+the time still freed channel-vector groups by any release. They wrote no
+coverage data, so the target ended with FAIL and the figures come from the
+other 74 runs. The cases at and below the corrected minimum spacing were not
+yet part of the run.
 
 .. list-table::
    :header-rows: 1
@@ -69,14 +75,14 @@ wall time (555 s of test runs, 36 minutes of CPU).
      - Lines
      - Branches
    * - Small
-     - 2361 of 2367 (99.7%)
-     - 2022 of 2036 (99.3%)
+     - 2406 of 2411 (99.8%)
+     - 2059 of 2074 (99.3%)
    * - Large
-     - 2725 of 2806 (97.1%)
-     - 2419 of 2502 (96.7%)
+     - 2775 of 2850 (97.4%)
+     - 2462 of 2540 (96.9%)
    * - Both builds merged
-     - 3002 of 3083 (97.4%)
-     - 2700 of 2783 (97.0%)
+     - 3052 of 3127 (97.6%)
+     - 2743 of 2821 (97.2%)
 
 Every file is at 100% except these:
 
@@ -89,8 +95,8 @@ Every file is at 100% except these:
      - What is missed
    * - ``brk_rom_corr.v``
      - not in the build
-     - 43.2%, 41.4%
-     - The TX1 correction of 75 of the 128 centroid values. The runs return
+     - 47.0%, 45.3%
+     - The TX1 correction of 70 of the 128 centroid values. The runs return
        only the centroids of their own scenes.
    * - ``brk_bf_mac.v``
      - 100%, 66.7%
@@ -98,8 +104,8 @@ Every file is at 100% except these:
      - Saturation of a ring sample. No small-build stimulus drives a
        beamformed sum past 24 bits.
    * - ``brk_regs.v``
-     - 95.9%, 90.9%
-     - 95.9%, 90.9%
+     - 96.0%, 91.1%
+     - 96.0%, 91.1%
      - Reads of ``BUILD``, ``VERSION``, ``HOP``, ``LAST_HOP``,
        ``ALARM_SLOTS``, ``GAP_LIMIT`` and ``SLOT_STATE``, and a byte strobe
        held low. The top-level testbench drives every strobe and reads only
@@ -109,11 +115,11 @@ Every file is at 100% except these:
      - 100%, 98.7%
      - The saturated length of a stray-strobe run, which needs more than 15
        strays in a row without a re-anchor.
-   * - ``brk_stft_scale.v``
-     - 95.2%, 100%
-     - 95.2%, 100%
-     - The high saturation of a scaled ring sample, which needs a component
-       within half a step of 2^b.
+   * - ``brk_ingest_desc.v``
+     - 100%, 97.7%
+     - 100%, 100%
+     - The TX1 arm of the channel-vector group select, which one TX never
+       takes. It has no exclusion.
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
@@ -193,9 +199,9 @@ groups:
      - ``brk_event.v``, ``brk_stft.v``, ``brk_track.v``
      - No transition produces the unused encodings
    * - Unreachable saturations
-     - ``brk_feat.v``, ``brk_stft_scale.v``
-     - The arithmetic keeps the spread, the returned centroid and the low
-       end of the scaled sample inside their ranges
+     - ``brk_feat.v``
+     - The arithmetic keeps the spread and the returned centroid inside
+       their ranges
    * - Arms fixed by NUM_TX
      - ``brk_bf.v``, ``brk_ingest_desc.v``, ``brk_ingest_timeline.v``
      - Excluded only in the build that cannot take them

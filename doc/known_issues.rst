@@ -66,17 +66,13 @@ other kind is not excused.
        the faller itself, stays a candidate through hop 13 and does not die,
        so the checks of hops 10, 11, 14 and 15 no longer apply. The case must
        be drawn again for the present rules.
-   * - Accuracy of energy only at the window edges
+   * - Hop maxima of the beamformer
      - Weakness
-     - Synthetic columns whose energy lies only under the outer taper of the
-       window can miss 0.25 dB, because the windowed samples there keep few
-       bits. No plant scenario has shown it since the column shift was added.
-   * - Energy codes of very small columns
-     - Weakness
-     - The code clamps p + g + 17 at zero, so for values with p + g + 17
-       below zero the code is the mantissa alone and the order of codes is
-       not kept. Real columns stay above that range by estimate; it has not
-       been checked exhaustively.
+     - Columns are scaled from their windowed samples, so no output depends
+       on the eight hop maxima that the beamformer keeps for each slot and
+       passes to the column engine. Synthesis of the whole build removes
+       them, but the RTL of the beamformer, its unit synthesis and the field
+       of the slot information still carry them.
    * - Reset value of ``FLOOR``
      - Weakness
      - At its reset value (0x5000) the floor lies below the noise-only
