@@ -186,9 +186,10 @@ no test was run for these rows.
        31 no slot is free. Slot 1 stays live on P while P stays near, and Q
        is never tracked again.
      - Serious
-     - Proposed: a shadowed slot picks again among the detections left
-       unassigned in its gate before births, and shadowed runs count against
-       a limit, so that a slot whose occupant has gone dies.
+     - None yet. The proposed second pick of a shadowed slot among the
+       detections left in its gate made the small-build crossing swap its two
+       tracks in the model, so the rule is unchanged and the case is a known
+       issue (shadowed slots that add no misses).
      - not covered
    * - R3-2
      - Small build. P has fallen, and slot 0 is held in ALARM at bin 60.
@@ -198,11 +199,11 @@ no test was run for these rows.
        winning (60, 0), Q's detection at bin 64 lies in both gates, and Q is
        never tracked again.
      - Serious
-     - Proposed: give a shared detection to the nearest slot as before, and
-       shadow a slot that is not held, instead of moving it, when its pick
-       lies inside a held slot's span. This must still be worked through on
-       the crossing that led to the present rule.
-     - not covered
+     - A shared detection goes to the nearest slot, and a held slot picks
+       only among the gated detections inside its own span. Slot 0 keeps
+       (60, 0), slot 1 is shadowed at 63 and takes (64, 0) when Q walks away.
+     - ``test-track_small``, ``test-track_large`` (directed case "held slot
+       picks inside its span")
    * - R3-3
      - An occupant walks in with peaks at bins 80 and 85 at one angle. No
        slot exists before the run, so neither detection lies in a gate and
@@ -210,9 +211,10 @@ no test was run for these rows.
        one occupant has two live slots, which the gate rule for births is
        meant to prevent. In the small build this takes both slots.
      - Minor
-     - Proposed: a detection in the gate of a slot claimed earlier in the
-       same run, taken at that slot's detection, claims nothing.
-     - not covered
+     - A detection within the range and angle gates of a detection that
+       claimed a slot earlier in the same run claims nothing.
+     - ``test-track_small``, ``test-track_large`` (directed case "two peaks of
+       a newcomer")
    * - R3-4
      - Tracker and release changes merged, small build, TRACK_EN set,
        GUARD 0, TRAIN 1, MAX_DET 8. The T_CV formula gives 1,259 cycles, but
@@ -220,10 +222,10 @@ no test was run for these rows.
        admitted on time only from 1,262. The formula keeps the old term
        B + GUARD + TRAIN + 36, and the two texts merge without a conflict.
      - Minor
-     - Write the term as B + max(GUARD + TRAIN, 7) + 33. The minimum
-       spacings of both builds (2,761 and 1,920) stay, because other terms
-       bind.
-     - not covered
+     - The tracker term of T_CV is written through the detector time,
+       Q(h) - P(h) + 15. The minimum spacings of both builds (2,761 and
+       1,920) stay, because other terms bind.
+     - ``test-top-large-at-min-spacing``, ``test-top-large-below-min-spacing``
    * - R3-5
      - Large build, two occupants of equal power in one range bin on angle
        bins 0 and 1. The beam powers have one local maximum that passes
@@ -231,10 +233,10 @@ no test was run for these rows.
        specification says that two occupants in one range bin at different
        angles give two.
      - Minor
-     - State that they can give two detections, when their angle bins are
-       not neighbours and the weaker beam power is at least SECOND / 16 of
-       the stronger.
-     - not covered
+     - The specification states that they give two detections when their
+       angle bins are not neighbours and the weaker beam power is at least
+       SECOND / 16 of the stronger.
+     - ``test-track_large`` (directed case "two angles in one bin")
 
 Checked and found sound: the column exponent, FFT widths and shift for an
 all-zero column, a single full-scale sample at index 0 (G(0) = 0) or 127
