@@ -99,7 +99,7 @@ module brk_regs #(
       chirp_reset[CC_SPACING_LSB+:CC_SPACING_W] = spacing;
       chirp_reset[CC_TOL_LSB+:CC_TOL_W]         = 16'd64;
       chirp_reset[CC_REANCHOR_LSB+:4]           = 4'd3;
-      chirp_reset[CC_ALPHA_LSB+:4]              = 4'd6;
+      chirp_reset[CC_ALPHA_LSB+:4]              = 4'd5;
     end
   endfunction
 
@@ -108,25 +108,25 @@ module brk_regs #(
     integer slot;
     begin
       hop_reset                       = {HOP_CFG_W{1'b0}};
-      hop_reset[HC_MAX_DET_LSB+:4]    = 4'd8;
+      hop_reset[HC_MAX_DET_LSB+:4]    = 4'd4;
       hop_reset[HC_GUARD_LSB+:4]      = 4'd2;
       hop_reset[HC_TRAIN_LSB+:4]      = 4'd8;
       hop_reset[HC_SCALE_LSB+:8]      = 8'h60;
-      hop_reset[HC_GATE_R_LSB+:8]     = 8'd8;
+      hop_reset[HC_GATE_R_LSB+:8]     = 8'd12;
       hop_reset[HC_GATE_A_LSB+:4]     = 4'd1;
       hop_reset[HC_BIRTH_LSB+:4]      = 4'd3;
       hop_reset[HC_DEATH_LSB+:4]      = 4'd8;
-      hop_reset[HC_SPAN_LSB+:4]       = 4'd4;
+      hop_reset[HC_SPAN_LSB+:4]       = 4'd8;
       hop_reset[HC_B0_LO_LSB+:8]      = 8'hF8;
       hop_reset[HC_B0_HI_LSB+:8]      = 8'h08;
       hop_reset[HC_B1_LO_LSB+:8]      = 8'hC0;
       hop_reset[HC_B1_HI_LSB+:8]      = 8'hF0;
-      hop_reset[HC_FLOOR_LSB+:16]     = 16'h5000;
-      hop_reset[HC_MOT_ON_LSB+:16]    = 16'h6400;
-      hop_reset[HC_MOT_OFF_LSB+:16]   = 16'h6000;
-      hop_reset[HC_STILL_IN_LSB+:16]  = 16'h5C00;
-      hop_reset[HC_STILL_OUT_LSB+:16] = 16'h6000;
-      hop_reset[HC_SWING_LSB+:7]      = 7'd20;
+      hop_reset[HC_FLOOR_LSB+:16]     = 16'h6000;
+      hop_reset[HC_MOT_ON_LSB+:16]    = 16'h7000;
+      hop_reset[HC_MOT_OFF_LSB+:16]   = 16'h6E00;
+      hop_reset[HC_STILL_IN_LSB+:16]  = 16'h6C00;
+      hop_reset[HC_STILL_OUT_LSB+:16] = 16'h7000;
+      hop_reset[HC_SWING_LSB+:7]      = 7'd15;
       hop_reset[HC_CAND_TO_LSB+:12]   = 12'd625;
       hop_reset[HC_STILL_N_LSB+:12]   = 12'd3125;
       hop_reset[HC_GAP_LIM_LSB+:8]    = 8'd16;
