@@ -365,9 +365,9 @@ module tb_regs #(
     read_reg(REG_SLOT_STATE0, value);
     if (value[1:0] !== 2'b11 || value[23:16] !== 8'h0A || value[27:24] !== 4'hF || value[31:28] !== 4'h3)
       fail($sformatf("SLOT_STATE0 %h does not show the run-start set", value));
-    write_reg(REG_CLUTTER, 5);
+    write_reg(REG_CLUTTER, 7);
     step(2);
-    if (dut.chirp_cfg[CC_ALPHA_LSB+:4] !== 4'd6 || dut.active_hop_cfg[HC_SLOT_LSB+:SLOT_CFG_W] !== {4'hF, 4'h3, 8'h0A, 1'b1})
+    if (dut.chirp_cfg[CC_ALPHA_LSB+:4] !== 4'd5 || dut.active_hop_cfg[HC_SLOT_LSB+:SLOT_CFG_W] !== {4'hF, 4'h3, 8'h0A, 1'b1})
       fail("active set changed without a load");
 
     // Anchor the timeline, then send a stray sample set and time its error
