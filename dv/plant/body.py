@@ -40,6 +40,16 @@ BENT = {
 }
 
 
+CROUCHED = {
+    "head": (0.0, 0.45, 0.80), "chest": (0.0, 0.35, 0.70),
+    "abdomen": (0.0, 0.15, 0.58), "pelvis": (0.0, -0.10, 0.50),
+    "arm_l": (-0.22, 0.40, 0.45), "arm_r": (0.22, 0.40, 0.45),
+    "hand_l": (-0.2, 0.55, 0.06), "hand_r": (0.2, 0.55, 0.06),
+    "knee_l": (-0.15, 0.30, 0.45), "knee_r": (0.15, 0.30, 0.45),
+    "foot_l": (-0.1, 0.05, 0.08), "foot_r": (0.1, 0.05, 0.08),
+}
+
+
 def lying(height):
     return {
         "head": (0.0, 1.62, height + 0.08), "chest": (0.0, 1.35, height + 0.1),
@@ -51,8 +61,8 @@ def lying(height):
     }
 
 
-POSES = {"stand": STANDING, "sit": SITTING, "bend": BENT, "bed": lying(0.55),
-         "floor": lying(0.0)}
+POSES = {"stand": STANDING, "sit": SITTING, "bend": BENT, "crouch": CROUCHED,
+         "bed": lying(0.55), "floor": lying(0.0)}
 
 
 def smooth(fraction):
@@ -93,6 +103,7 @@ class Body:
         self.heading = math.radians(spec.get("heading", 90.0))
         self.reflectivity = spec.get("reflectivity", 1.0)
         self.breathing = spec.get("breathing", 0.004)
+        self.size = spec.get("size", 1.0)
         self.activities = sorted(spec.get("activities", []), key=lambda a: a["start"])
         self.start_pose = spec.get("pose", "stand")
         self.key = spec.get("name", "body")
@@ -123,7 +134,8 @@ class Body:
                 pose = blend(pose, POSES[kind], smooth(fraction))
             elif kind == "bend":
                 # Bend down and come back up within the duration
-                pose = blend(pose, BENT, math.sin(math.pi * fraction) ** 2)
+                low = POSES[activity.get("to", "bend")]
+                pose = blend(pose, low, math.sin(math.pi * fraction) ** 2)
             elif kind == "arm":
                 # Swing one arm forward and back within the duration
                 pose = reach(pose, activity.get("side", "right"), activity.get("reach", 0.45),
@@ -148,7 +160,7 @@ class Body:
         breath = self.breathing * math.sin(2 * math.pi * 0.25 * t)
         result = []
         for name in POINT_NAMES:
-            px, py, pz = pose[name]
+            px, py, pz = (self.size * value for value in pose[name])
             if name in ("chest", "abdomen"):
                 py += breath
             room = (x + px * cos_r - py * sin_r, y + px * sin_r + py * cos_r, pz)
@@ -199,3 +211,14 @@ ROOMS = {
     ],
     "none": [],
 }
+
+
+def room_scatterers(room):
+    """Named room, or walls of a width and depth with listed furniture."""
+    if isinstance(room, str):
+        return [(name, tuple(pos), refl) for name, pos, refl in ROOMS[room]]
+    width, depth = room["width"], room["depth"]
+    result = [("wall.back", (0.2 * width, depth, 1.1), room.get("wall", 2.5)),
+              ("wall.side", (-0.5 * width, 0.6 * depth, 1.2), 0.8 * room.get("wall", 2.5))]
+    result.extend((name, tuple(pos), refl) for name, pos, refl in room.get("items", []))
+    return result

@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from body import ROOMS, Body  # noqa: E402
+from body import Body, room_scatterers  # noqa: E402
 from frontend import BUILDS, FrontEnd, angle_bin, radial_velocity, range_bin  # noqa: E402
 from registers import address, encode  # noqa: E402
 
@@ -25,8 +25,7 @@ class Scene:
     """Room clutter, fixed targets and occupants at a physical time."""
 
     def __init__(self, spec, rng):
-        self.statics = [(name, tuple(pos), refl)
-                        for name, pos, refl in ROOMS[spec.get("room", "none")]]
+        self.statics = room_scatterers(spec.get("room", "none"))
         self.targets = spec.get("targets", [])
         self.bodies = [Body(dict(body, name=body.get("name", f"body{i}")), rng)
                        for i, body in enumerate(spec.get("bodies", []))]
