@@ -1,0 +1,91 @@
+# Tracked slots against the plant's occupants
+
+import itertools
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from outputs import CheckError
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "plant"))
+
+from frontend import BUILDS, SLOW_TIME_PERIOD, angle_bin, range_bin  # noqa: E402
+from make_case import Scene  # noqa: E402
+
+
+def chest_tracks(spec, hops):
+    """Range bin and angle bin of every body's chest when each hop's table is formed.
+
+    The table of hop h comes from the tracker run on the last slow-time sample
+    of hop h - 1, so the chest is placed at that sample's time.
+    """
+    channels = 4 * BUILDS[spec["build"]]["num_tx"]
+    scene = Scene(spec["scene"], np.random.default_rng(spec.get("seed", 1)))
+    start = spec["scene"].get("start_time", 0.0)
+    result = []
+    for body in scene.bodies:
+        places = {}
+        for h in hops:
+            t = start + (16 * h - 1) * SLOW_TIME_PERIOD
+            chest = [p for p in body.points(t) if p[0].endswith("chest")][0][1]
+            places[h] = (float(range_bin(chest)), angle_bin(chest, channels))
+        result.append((body.key, places))
+    return result
+
+
+def near_slots(chosen, place, range_tolerance, angle_tolerance):
+    """(slot, generation) of the live tracked slots whose centre and angle lie near a chest."""
+    centre, angle = place
+    return {(r["slot"], r["generation"]) for r in chosen
+            if r["live"] and not r["manual"]
+            and abs(r["range_start"] + r["span"] // 2 - centre) <= range_tolerance
+            and abs(r["angle"] - angle) <= angle_tolerance}
+
+
+def crossing(spec, all_records, options, log):
+    """Two occupants that cross in range each keep one live slot generation through the hops."""
+    first, last = options["hops"]
+    hops = list(range(first, last + 1))
+    range_tolerance = options.get("range_tolerance", 4)
+    angle_tolerance = options.get("angle_tolerance", 1)
+    run = options.get("run", 0)
+    bodies = chest_tracks(spec, hops)
+    if len(bodies) != 2:
+        raise CheckError(f"a crossing needs two bodies, the scene has {len(bodies)}")
+    by_hop = {h: [r for r in all_records if r["hop"] == h and r["run"] == run] for h in hops}
+    missing = [h for h in hops if not by_hop[h]]
+    if missing:
+        raise CheckError(f"no records for hops {missing[:8]}")
+
+    # The window must hold the crossing and the closing the case asks for
+    failures = []
+    (name_a, a), (name_b, b) = bodies
+    gap_first = a[first][0] - b[first][0]
+    gap_last = a[last][0] - b[last][0]
+    closing = abs(gap_first - gap_last)
+    log(f"{name_a} at range bin {a[first][0]:.1f} to {a[last][0]:.1f}, angle bin "
+        f"{a[first][1]}; {name_b} at {b[first][0]:.1f} to {b[last][0]:.1f}, angle bin "
+        f"{b[first][1]}; {closing:.1f} bins of closing over hops {first} to {last}")
+    if gap_first * gap_last > 0:
+        failures.append(f"the chests do not pass each other in range within hops {first} to {last}")
+    if closing < options.get("min_closing", 0):
+        failures.append(f"{closing:.1f} bins of closing, the case asks for {options['min_closing']}")
+
+    # Each occupant keeps the slot generations that follow it at every hop
+    kept = []
+    for name, places in bodies:
+        sets = [near_slots(by_hop[h], places[h], range_tolerance, angle_tolerance) for h in hops]
+        common = set.intersection(*sets)
+        lost = [h for h, near in zip(hops, sets) if not near]
+        if common:
+            log(f"{name}: followed by slot and generation {sorted(common)} at every hop")
+        else:
+            detail = f"no live slot near it at hops {lost[:8]}" if lost else "no one slot generation throughout"
+            failures.append(f"{name}: not followed by one live slot from hop {first} to {last} ({detail})")
+        kept.append(common)
+
+    # Two different slots, one for each occupant
+    if all(kept) and not any(x[0] != y[0] for x, y in itertools.product(*kept)):
+        failures.append(f"both occupants are followed by the same slot {sorted(kept[0])}")
+    return failures
