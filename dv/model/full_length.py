@@ -229,12 +229,26 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
                 tracks=tracks)
 
 
-def survived(history):
-    """A track survives when a slot generation that follows the occupant when it is first
-    followed still follows it at the end. A death in between would have advanced the
-    generation."""
+def followers(history):
+    """Slot generations that follow an occupant at every hop from the first hop it is followed.
+
+    A death or a rebirth in between would have advanced the generation, so a
+    generation that is near the occupant at every hop kept it live throughout.
+    """
     followed = [near for near in history if near]
-    return bool(followed) and bool(followed[0] & history[-1])
+    if not followed:
+        return set()
+    start = history.index(followed[0])
+    return set.intersection(*history[start:])
+
+
+def crossing_kept(tracks):
+    """Names of the occupants lost, and whether the two kept tracks share a slot."""
+    kept = {key: followers(history) for key, history in tracks.items()}
+    lost = [key for key, pairs in kept.items() if not pairs]
+    sets = list(kept.values())
+    shared = not lost and len(sets) == 2 and all(a[0] == b[0] for a in sets[0] for b in sets[1])
+    return lost, shared
 
 
 def main():
@@ -248,6 +262,7 @@ def main():
     builds = ["small", "large"] if args.build == "both" else [args.build]
     names = sorted(SCENARIOS) if args.scenario == "all" else [args.scenario]
     total = time.time()
+    failures = []
     for build_name in builds:
         for name in names:
             start = time.time()
@@ -263,12 +278,22 @@ def main():
                 outcome += (f", first candidate at hop {first_candidate[0]}" if first_candidate
                             else ", no candidate")
             else:
-                kept = {key: survived(history) for key, history in result["tracks"].items()}
-                outcome = ("both tracks survive" if all(kept.values()) else
-                           "lost: " + ", ".join(key for key, ok in kept.items() if not ok))
+                lost, shared = crossing_kept(result["tracks"])
+                if lost:
+                    outcome = "FAIL, lost: " + ", ".join(lost)
+                    failures.append(f"{build_name} {name}")
+                elif shared:
+                    outcome = "FAIL, both occupants followed by one slot"
+                    failures.append(f"{build_name} {name}")
+                else:
+                    outcome = "both tracks live from birth to the end"
                 outcome += f", {len(result['alarms'])} alarms"
             print(f"full-length: {build_name} {name}: {outcome} ({summary})", flush=True)
     print(f"full-length: done in {time.time() - total:.0f} s")
+    if failures:
+        print("full-length: FAIL: crossing tracks lost in " + ", ".join(failures))
+        return 1
+    print("full-length: PASS")
     return 0
 
 
