@@ -44,6 +44,21 @@ other kind is not excused.
        reset gates and a DEATH count of 8 (``make model-full-length``). The
        RTL scenario ``test-top-large-trk-cross`` covers only about three bins
        of closing.
+   * - Crossing over ten range bins, large build
+       (``test-top-large-trk-cross-long``)
+     - Failing test
+     - The RTL matches the model. The tracker keeps one detection for each
+       range peak, so while the two walkers share a peak (hops 13 to 20) only
+       the stronger one is detected, and the outbound walker's slot coasts and
+       dies. The case check needs one live slot generation on each walker
+       from hop 6 to hop 29.
+   * - Held slot with ``MAX_DET`` at its reset value
+       (``test-top-r2-held-miss``)
+     - Failing test
+     - The RTL matches the model. Slot 0 of this case is born on the residue
+       at range bin 0. With ``MAX_DET`` 8 that residue is detected again at
+       hop 8 and clears the slot's miss count, so the slot is still live at
+       hops 14 and 15, where the case expects its death.
    * - Residue at range bin 0
      - Weakness
      - The lane mean is removed before the range window, so a moving
