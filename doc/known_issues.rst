@@ -72,6 +72,12 @@ other kind is not excused.
        window. Partly filled columns are invalid and are held to the Parseval
        bound only; held to the dB target as a trial, one 16-sample column of
        ``test-top-large-eight-slots`` missed by 0.498 dB.
+   * - Fall entering the column window (``test-top-small-fall-entering``)
+     - Failing test
+     - The RTL matches the model. A fall that starts at hop 10 puts its
+       energy into the newest samples of the window, under the outer taper.
+       The full columns of hops 10 and 11 miss the 0.25 dB target by 0.287 dB
+       (v = 18) and 0.394 dB (v = -61) against float64.
    * - Accuracy of energy only at the window edges
      - Weakness
      - Synthetic columns whose energy lies only under the outer taper of the
