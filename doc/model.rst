@@ -60,12 +60,12 @@ The check reads ``act_ring.txt`` and ``act_columns.txt`` (and
 ``act_records.txt`` if present). It rebuilds each column's input from the
 ring, derives the fill count from the generation in the column headers, and
 compares the column with SciPy's periodic Hann window and a float64 DFT. The
-exponent e is recomputed from the largest ring sample of the column window,
-and the column shift is taken as s = g - 2e from the column scale g in the
+exponent e is recomputed from the windowed samples of the ring, and the
+column shift is taken as s = g - 2e + 52 from the column scale g in the
 header. It checks the following:
 
-* the column scale g against 2e + s, with s recomputed from the windowed
-  input,
+* the column scale g against 2e + s - 52, with s recomputed from the
+  transform input,
 * the Parseval bound of the specification on every column, with that shift,
 * every bin within 40 dB of the column peak within 0.25 dB, on columns whose
   ring is full,
@@ -92,13 +92,15 @@ Self-tests
      - F_M against a plain recursive implementation (exactly) and numpy.fft
        (within the rounding), the constant tables, ingest and lane separation
    * - ``parseval``
-     - The column shift and the Parseval bound on 600 random columns over
-       every exponent and every reachable shift (0 to 13, because a
-       full-scale input gives E_in below 2^37), and the column scale 2e + s
-       against a float64 DFT
+     - The floating column window, the column shift and the Parseval bound
+       on 600 random columns over every reachable shift (0, and 3 to 12,
+       because a column that is not all zero has a transform input part of
+       at least 2^13 and E_in stays below 2^36), the column scale
+       2e + s - 52 against a float64 DFT, and 200 bursts in the newest
+       samples within 0.25 dB of float64
    * - ``energy``
-     - Energy codes of known values, their monotonicity in Q 2^g (where
-       p + g + 17 is not negative) and their invariance when a factor of two
+     - Energy codes of known values, the code 0 below the lowest level,
+       their monotonicity in Q 2^g and their invariance when a factor of two
        moves between Q and g
    * - ``event``
      - Every row of the event table

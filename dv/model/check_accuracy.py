@@ -132,25 +132,23 @@ def check_column(column, fill, ring, hann, failures, records):
         c_re[j], c_im[j] = ring[key][0], ring[key][1]
     c = c_re + 1j * c_im
 
-    # Recompute the exponent and the windowed input from the ring
-    largest = int(max(np.abs(c_re).max(), np.abs(c_im).max()))
-    e = stft.exponent([largest])
-    _, shift_in, (x_re, x_im) = stft.column(c_re, c_im, e)
+    # Recompute the exponent and the transform input from the ring
+    _, e, shift_in, (x_re, x_im) = stft.column(c_re, c_im)
     e_in = int((x_re * x_re + x_im * x_im).sum())
-    shift = g - 2 * e
+    shift = g - stft.scale(e, 0)
     if shift != shift_in:
-        failures.append(f"{name}: column scale {g}, the ring gives 2e + s = {2 * e + shift_in} "
-                        f"(e={e}, s={shift_in})")
+        failures.append(f"{name}: column scale {g}, the ring gives 2e + s - 52 = "
+                        f"{stft.scale(e, shift_in)} (e={e}, s={shift_in})")
 
     # Check the Parseval bound with the column's own shift
-    if 0 <= shift <= 14:
+    if 0 <= shift <= 12:
         lhs = abs((int(column["power"].sum()) << shift) - 128 * e_in)
         bound = (128 * e_in / 1024 + 512 * math.sqrt(128 * e_in) + 2.0 ** (shift + 7)
                  + (1 << 13))
         if lhs > bound:
             failures.append(f"{name}: Parseval error {lhs} above the bound {bound:.0f} (s={shift})")
     else:
-        failures.append(f"{name}: column shift g - 2e = {shift} outside 0 to 14, "
+        failures.append(f"{name}: column shift g - 2e + 52 = {shift} outside 0 to 12, "
                         f"Parseval not checked")
 
     # Bins within 40 dB of the peak, on full columns only

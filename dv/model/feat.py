@@ -10,9 +10,12 @@ def energy_code(q, g):
     if q == 0:
         return 0
     p = q.bit_length() - 1
+    level = p + g + 17
+    if level < 0:
+        return 0
     below = q - (1 << p)
     mant = below >> (p - 9) if p >= 9 else below << (9 - p)
-    return 512 * max(0, p + g + 17) + mant
+    return 512 * level + mant
 
 
 def band_sum(power, band):

@@ -174,8 +174,6 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
                     elif table[i].live:
                         deaths += 1
             table = new_table
-        for s in state:
-            s.maxima.append(0)
 
         # Beamform, then one column, feature set and decision per slot
         for i, entry in enumerate(table):
@@ -185,16 +183,14 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
             ring_re[i] = np.concatenate([ring_re[i, 16:], q_re])
             ring_im[i] = np.concatenate([ring_im[i, 16:], q_im])
             s.fill = min(128, s.fill + 16)
-            s.maxima[-1] = int(max(np.abs(q_re).max(), np.abs(q_im).max()))
             c_re = ring_re[i].copy()
             c_im = ring_im[i].copy()
             c_re[:128 - s.fill] = 0
             c_im[:128 - s.fill] = 0
-            e = stft.exponent(s.maxima)
-            column_fft, shift, _ = stft.column(c_re, c_im, e)
+            column_fft, e, shift, _ = stft.column(c_re, c_im)
             column = stft.velocity_order(column_fft)
             valid = int(entry.live and s.fill == 128)
-            f = feat.features(column, 2 * e + shift, valid, params)
+            f = feat.features(column, stft.scale(e, shift), valid, params)
             if not valid:
                 continue
             s.history = [f["entry"]] + s.history[:15]

@@ -1,7 +1,5 @@
 # Whole-block transaction model
 
-from collections import deque
-
 import numpy as np
 
 import event
@@ -26,7 +24,6 @@ class SlotState:
 
     def clear(self):
         self.fill = 0
-        self.maxima = deque([0] * 8, maxlen=8)
         self.centroid = 0
         self.history = [0] * 16
         self.state = event.MONITOR
@@ -189,8 +186,6 @@ class Run:
                         state[i].clear()
                 table = new_table
             params = hop_params
-            for s in state:
-                s.maxima.append(0)
 
             # Beamform the hop's slow-time samples
             ms = list(range(16 * h, 16 * h + partial.get(h, 16)))
@@ -211,7 +206,6 @@ class Run:
                 self.ring_im[i, ms] = q_im
                 self.ring_gap[i, ms] = gap
                 state[i].fill = min(128, state[i].fill + 16)
-                state[i].maxima[-1] = int(max(np.abs(q_re).max(), np.abs(q_im).max()))
             for offset, m in enumerate(ms):
                 self.ring_lines.append((h, offset, [(int(self.ring_gap[i, m]), int(self.ring_re[i, m]),
                                                      int(self.ring_im[i, m]))
@@ -238,10 +232,9 @@ class Run:
                 c_re[first:] = self.ring_re[i, window[first:]]
                 c_im[first:] = self.ring_im[i, window[first:]]
                 gaps = int(self.ring_gap[i, window[first:]].sum())
-                e = stft.exponent(s.maxima)
-                power_fft, shift, _ = stft.column(c_re, c_im, e)
+                power_fft, e, shift, _ = stft.column(c_re, c_im)
                 power = stft.velocity_order(power_fft)
-                g = 2 * e + shift
+                g = stft.scale(e, shift)
                 valid = int(entry.live and s.fill == 128 and gaps <= params["gap_limit"])
                 f = feat.features(power, g, valid, params)
                 alarm_entered = candidate_entered = 0

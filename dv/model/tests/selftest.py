@@ -91,40 +91,60 @@ def test_fft():
 
 def test_parseval():
     rng = np.random.default_rng(11)
-    step("Parseval bound on 600 random columns over every exponent and shift")
+    step("window in floating form: 16-bit mantissas and exponents 0 to 11")
+    mantissa, exponent = stft.WINDOW_MANTISSA, stft.WINDOW_EXPONENT
+    check(mantissa[0] == 0 and exponent[0] == 0, "window entry 0")
+    check(np.all((mantissa[1:] >= 32768) & (mantissa[1:] <= 65535)), "mantissa outside 16 bits")
+    check(exponent.min() == 0 and exponent.max() == 11, "exponents outside 0 to 11")
+    hann = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(128) / 128)
+    relative = np.abs(mantissa[1:] * 2.0 ** -(15 + exponent[1:]) / hann[1:] - 1)
+    check(relative.max() < 2.0 ** -15, f"window off by {relative.max():.2e} relative")
+
+    step("Parseval bound on 600 random columns over every reachable shift")
     worst = 0.0
     shifts = set()
     for trial in range(600):
-        e = int(rng.integers(-15, 10))
+        level = int(rng.integers(0, 24))
         kind = trial % 6
         t = np.arange(128)
+        top = (1 << level) - 1
         if kind == 0:
-            c = rng.integers(-(1 << 23), 1 << 23, (2, 128))
+            c = rng.integers(-top - 1, top + 1, (2, 128))
         elif kind == 1:
-            amp = 2.0 ** (rng.uniform(0, 15) + e)
+            amp = 2.0 ** rng.uniform(max(0, level - 1), level)
             phase = 2 * np.pi * rng.uniform(-0.5, 0.5) * t
             c = np.stack([amp * np.cos(phase), amp * np.sin(phase)]).astype(np.int64)
         elif kind == 2:
             c = np.zeros((2, 128), dtype=np.int64)
-            c[:, rng.integers(0, 128)] = rng.integers(-(1 << 20), 1 << 20, 2)
+            c[:, rng.integers(0, 128)] = rng.integers(-top - 1, top + 1, 2)
         elif kind == 3:
             c = rng.integers(-3, 4, (2, 128))
         elif kind == 4:
             # Put the energy under the taper of the window
-            amp = 2.0 ** (rng.uniform(4, 15) + e)
+            amp = 2.0 ** rng.uniform(max(0, level - 1), level)
             edge = np.minimum(t, 127 - t) < 12
             c = np.stack([amp * edge * np.cos(0.7 * t), amp * edge * np.sin(0.7 * t)]).astype(np.int64)
-        else:
+        elif trial % 12 == 5:
             sign = rng.choice([-1, 1], (2, 128))
-            c = sign * (2 ** (15 + e) - int(rng.integers(0, 3)))
-        limit = (1 << (15 + e)) - 1 if e > -15 else 0
-        c = np.clip(c, -limit - 1, limit) if e <= 0 else np.clip(c, -(1 << 23), (1 << 23) - 1)
-        power, shift, (x_re, x_im) = stft.column(c[0], c[1], e)
+            c = sign * ((1 << 23) - int(rng.integers(0, 3)))
+        else:
+            # Flatten the windowed samples, which gives the largest E_in
+            taper = np.maximum(np.sin(np.pi * t / 128) ** 2, 1e-9)
+            amp = 2.0 ** rng.uniform(8, 14)
+            sign = rng.choice([-1, 1], (2, 128))
+            c = (sign * np.minimum(amp / taper, (1 << 23) - 1)).astype(np.int64)
+        if trial == 0:
+            c = np.zeros((2, 128), dtype=np.int64)
+        c = np.clip(c, -(1 << 23), (1 << 23) - 1)
+        power, e, shift, (x_re, x_im) = stft.column(c[0], c[1])
         shifts.add(shift)
         e_in = int((x_re * x_re + x_im * x_im).sum())
+        g = stft.scale(e, shift)
         check(shift == max(0, e_in.bit_length() - 24), f"trial {trial}: shift {shift} for E_in {e_in}")
-        check(0 <= shift <= 14 and -30 <= 2 * e + shift <= 32,
-              f"trial {trial}: shift {shift} or scale {2 * e + shift} out of range")
+        check(0 <= e <= 35 and 0 <= shift <= 12 and -52 <= g <= 30,
+              f"trial {trial}: exponent {e}, shift {shift} or scale {g} out of range")
+        check(max(np.abs(x_re).max(), np.abs(x_im).max()) <= 1 << 14,
+              f"trial {trial}: transform input beyond 2^14")
         check(np.all(power >= 0) and np.all(power < (1 << 32)), f"trial {trial}: P outside 32 bits")
         total = int(power.sum())
         if shift:
@@ -135,13 +155,14 @@ def test_parseval():
         check(lhs <= bound, f"trial {trial} (e={e}, s={shift}): Parseval error {lhs} above {bound:.0f}")
     print(f"   shifts seen: {sorted(shifts)}")
     print(f"   largest error as a fraction of the bound: {worst:.3f}")
-    # A full-scale input gives E_in of about 2^36.6, so the shift never exceeds 13
-    check(shifts == set(range(14)), f"shifts {sorted(set(range(14)) - shifts)} never reached")
-    power, shift, _ = stft.column(np.full(128, -32768), np.full(128, -32768), 0)
-    check(shift == 13, f"full-scale column has shift {shift}")
+    # A column that is not all zero has a part of at least 2^13 after scaling,
+    # so E_in is at least 2^26 and the shift at least 3
+    reachable = {0} | set(range(3, 13))
+    check(shifts == reachable, f"shifts {sorted(reachable - shifts)} never reached")
+    power, e, shift, _ = stft.column(np.full(128, -(1 << 23)), np.full(128, -(1 << 23)))
+    check(shift == 11, f"full-scale column has shift {shift}")
 
-    step("column scale 2e + s against a float64 DFT, 200 random tones")
-    hann = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(128) / 128)
+    step("column scale 2e + s - 52 against a float64 DFT, 200 random tones")
     worst_db = 0.0
     for trial in range(200):
         level = rng.uniform(2, 23)
@@ -149,14 +170,31 @@ def test_parseval():
         t = np.arange(128)
         tone = 2.0 ** level * np.exp(2j * np.pi * bin_offset * t / 128)
         c_re, c_im = np.round(tone.real).astype(np.int64), np.round(tone.imag).astype(np.int64)
-        e = stft.exponent([max(np.abs(c_re).max(), np.abs(c_im).max())])
-        power, shift, _ = stft.column(c_re, c_im, e)
+        power, e, shift, _ = stft.column(c_re, c_im)
         reference = np.abs(np.fft.fft((c_re + 1j * c_im) * hann)) ** 2
         peak = int(np.argmax(reference))
-        error = abs(10 * math.log10(power[peak] * 2.0 ** (2 * e + shift) / reference[peak]))
+        error = abs(10 * math.log10(power[peak] * 2.0 ** stft.scale(e, shift) / reference[peak]))
         worst_db = max(worst_db, error)
         check(error < 0.05, f"trial {trial} (e={e}, s={shift}): peak off by {error:.3f} dB")
     print(f"   largest peak error: {worst_db:.4f} dB")
+
+    step("a burst in the newest samples keeps 0.25 dB against float64, 200 random bursts")
+    worst_db = 0.0
+    for trial in range(200):
+        length = int(rng.integers(2, 24))
+        level = rng.uniform(4, 23)
+        t = np.arange(128)
+        burst = np.where(t >= 128 - length, 2.0 ** level * np.exp(2j * np.pi * rng.uniform(-0.5, 0.5) * t), 0)
+        c_re, c_im = np.round(burst.real).astype(np.int64), np.round(burst.imag).astype(np.int64)
+        power, e, shift, _ = stft.column(c_re, c_im)
+        reference = np.abs(np.fft.fft((c_re + 1j * c_im) * hann)) ** 2
+        checked = reference >= reference.max() * 1e-4
+        measured = power * 2.0 ** stft.scale(e, shift)
+        with np.errstate(divide="ignore"):
+            error = np.abs(10 * np.log10(measured[checked] / reference[checked])).max()
+        worst_db = max(worst_db, error)
+        check(error <= 0.25, f"trial {trial} ({length} samples at 2^{level:.1f}): off by {error:.3f} dB")
+    print(f"   largest error within 40 dB of the peak: {worst_db:.4f} dB")
 
 
 # Energy codes
@@ -169,16 +207,16 @@ def test_energy():
     check(feat.energy_code(0b1011, 14) == 512 * 34 + (0b011 << 6), "mantissa zero fill")
     check(feat.energy_code((1 << 20) + 0x1FF * (1 << 11) + 5, 18) == 512 * 55 + 0x1FF,
           "truncated mantissa")
-    check(feat.energy_code(0b11, -20) == 1 << 8, "exponent term clamped at zero")
-    check(feat.energy_code((1 << 31) + 1, 32) == 512 * 80, "largest column scale")
+    check(feat.energy_code(0b11, -20) == 0, "code 0 below the lowest level")
+    check(feat.energy_code(1, -17) == 0 and feat.energy_code(3, -18) == 1 << 8,
+          "lowest level")
+    check(feat.energy_code((1 << 38) + 1, 30) == 512 * 85, "largest sum at the largest scale")
 
     step("codes never decrease with Q 2^g, 20000 random pairs")
     values = []
     while len(values) < 20000:
-        g = rng.randint(-30, 32)
+        g = rng.randint(-52, 30)
         q = rng.choice([0, rng.randint(1, 1 << 10), rng.randint(1, 1 << 39)])
-        if q and q.bit_length() - 1 + g + 17 < 0:
-            continue
         values.append((q * 2.0 ** g, q, g))
     values.sort()
     codes = [feat.energy_code(q, g) for _, q, g in values]
@@ -193,7 +231,7 @@ def test_energy():
     step("moving a factor of two between Q and g keeps the code")
     for _ in range(2000):
         q = rng.randint(1, 1 << 38)
-        g = rng.randint(-12, 32)
+        g = rng.randint(-51, 30)
         check(feat.energy_code(q, g) == feat.energy_code(2 * q, g - 1), f"Q={q} g={g}")
 
 
