@@ -27,7 +27,7 @@ class ShadowSet:
             0x100: 60000 if build.name == "large" else 120000,
             0x104: 64, 0x108: 3, 0x10C: 6, 0x110: 0x48380, 0x114: 0x6082,
             0x118: 0x108, 0x11C: 0xF0C008F8, 0x120: 0x5000, 0x124: 0x60006400,
-            0x128: 0x60005C00, 0x12C: 0x02710014, 0x130: 3125, 0x134: 16,
+            0x128: 0x60005C00, 0x12C: 0x02710014, 0x130: 3125, 0x134: 16, 0x138: 0x4304,
         }
         for slot in range(build.slots):
             self.words[0x200 + 4 * slot] = 0x40000
@@ -71,6 +71,8 @@ class ShadowSet:
             value = data & 0xFFF
         elif addr == 0x134:
             value = data & 0xFF
+        elif addr == 0x138:
+            value = (data & 0xFF) | _clamp((data >> 8) & 0xF, 1, 7) << 8 | (data & 0xF000)
         elif 0x200 <= addr < 0x200 + 4 * self.build.slots and addr % 4 == 0:
             angle = _clamp(signed((data >> 24) & 0xF, 4), -half, half - 1) & 0xF
             value = ((data & 1) | (data & 0xFF00)
@@ -114,6 +116,7 @@ class ShadowSet:
             still_enter=f(0x128, 0, 16), still_exit=f(0x128, 16, 16),
             fall_swing=f(0x12C, 0, 7), cand_timeout=f(0x12C, 16, 12),
             still_hops=f(0x130, 0, 12), gap_limit=f(0x134, 0, 8),
+            min_range=f(0x138, 0, 8), peak=f(0x138, 8, 4), second=f(0x138, 12, 4),
             slots=[self.slot_cfg(slot) for slot in range(self.build.slots)],
         )
 

@@ -39,45 +39,78 @@ class TrackSlot:
 
 
 def cfar_peaks(power, p):
+    """Kept peaks of the smallest-of CA-CFAR, strongest first."""
     bins = len(power)
     power = [int(v) for v in power]
+    guard, train = p["guard"], p["train"]
     detected = []
-    for r in range(bins):
-        cells = [r + sign * d for d in range(p["guard"] + 1, p["guard"] + p["train"] + 1)
-                 for sign in (-1, 1)]
-        cells = [c for c in cells if 0 <= c < bins]
-        n = len(cells)
-        z = sum(power[c] for c in cells)
-        if n > 0 and 16 * n * power[r] > p["scale"] * z:
-            left = power[r - 1] if r > 0 else 0
-            right = power[r + 1] if r + 1 < bins else 0
-            if power[r] > left and power[r] >= right:
-                detected.append(r)
+    for r in range(p["min_range"], bins):
+        passed = False
+        for cells in (range(r - guard - train, r - guard), range(r + guard + 1, r + guard + train + 1)):
+            cells = [c for c in cells if 0 <= c < bins]
+            if cells and 16 * len(cells) * power[r] > p["scale"] * sum(power[c] for c in cells):
+                passed = True
+        if not passed:
+            continue
+
+        # Peak over PEAK bins on each side, missing bins taken as zero
+        def level(c):
+            return power[c] if 0 <= c < bins else 0
+        if all(power[r] > level(r - k) and power[r] >= level(r + k) for k in range(1, p["peak"] + 1)):
+            detected.append(r)
     detected.sort(key=lambda r: (-power[r], r))
     return detected[:p["max_det"]]
 
 
-def best_angle(y_re, y_im, r, a_re, a_im):
+def beam_powers(y_re, y_im, r, a_re, a_im):
+    """D(a) for every angle bin a from -C/2 to C/2 - 1, exact."""
     channels = len(a_re)
-    best = None
-    for row, a in enumerate(range(-channels // 2, channels // 2)):
+    values = []
+    for row in range(channels):
         acc_re = sum(int(a_re[row][n]) * int(y_re[n][r]) - int(a_im[row][n]) * int(y_im[n][r])
                      for n in range(channels))
         acc_im = sum(int(a_re[row][n]) * int(y_im[n][r]) + int(a_im[row][n]) * int(y_re[n][r])
                      for n in range(channels))
-        value = acc_re * acc_re + acc_im * acc_im
-        if best is None or value > best[0]:
-            best = (value, a)
-    return best[1]
+        values.append(acc_re * acc_re + acc_im * acc_im)
+    return values
+
+
+def peak_angles(values, second):
+    """First angle, and the second angle when it is kept, as signed angle bins."""
+    channels = len(values)
+    first = max(range(channels), key=lambda i: (values[i], -i))
+    result = [first - channels // 2]
+
+    # Local maxima with wrapped neighbours, other than the first
+    local = [i for i in range(channels) if i != first
+             and values[i] > values[(i - 1) % channels] and values[i] >= values[(i + 1) % channels]]
+    if local and second:
+        other = max(local, key=lambda i: (values[i], -i))
+        if 16 * values[other] >= second * values[first]:
+            result.append(other - channels // 2)
+    return result
+
+
+def best_angle(y_re, y_im, r, a_re, a_im):
+    return peak_angles(beam_powers(y_re, y_im, r, a_re, a_im), 0)[0]
+
+
+def detections_of(power, y_re, y_im, steer, p):
+    """(bin, angle) of every detection in detection order."""
+    result = []
+    for r in cfar_peaks(power, p):
+        for a in peak_angles(beam_powers(y_re, y_im, r, steer[0], steer[1]), p["second"]):
+            result.append((r, a))
+    return result
 
 
 def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
     """One tracker run. slots: TrackSlot list (updated in place); tracked: slot is not manual."""
-    peaks = cfar_peaks(power, p)
-    detections = [(r, best_angle(y_re, y_im, r, steer[0], steer[1])) for r in peaks]
+    detections = detections_of(power, y_re, y_im, steer, p)
 
     # Each taking-part slot picks its nearest gated detection
     choice = {}
+    gated = set()
     for i, slot in enumerate(slots):
         if not tracked[i] or slot.kind == FREE:
             continue
@@ -86,6 +119,7 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
             dr = abs(r_d - slot.centre())
             da = abs(a_d - slot.angle)
             if dr <= p["gate_range"] and da <= p["gate_angle"]:
+                gated.add(d)
                 if best is None or dr + da < best[0]:
                     best = (dr + da, d)
         if best is not None:
@@ -103,6 +137,7 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
     for i, slot in enumerate(slots):
         if not tracked[i] or slot.kind == FREE:
             continue
+        shadowed = i in choice and i not in assigned
         if i in assigned:
             r_d, a_d = detections[assigned[i]]
             if slot.kind == LIVE:
@@ -116,16 +151,16 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
                     slot.kind = LIVE
                     slot.misses = 0
         elif slot.kind == LIVE:
-            if not held[i]:
+            if not held[i] and not shadowed:
                 slot.misses += 1
                 if slot.misses >= p["death"]:
                     slot.kind = FREE
         else:
             slot.kind = FREE
 
-    # Unassigned detections claim free tracked slots
+    # Detections outside every gate claim free tracked slots
     for d, (r_d, a_d) in enumerate(detections):
-        if d in owner:
+        if d in owner or d in gated:
             continue
         free = [i for i, slot in enumerate(slots) if tracked[i] and slot.kind == FREE]
         if not free:

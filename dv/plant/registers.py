@@ -7,7 +7,7 @@ OFFSETS = {
     "RAMP_SPACING": 0x100, "RAMP_TOL": 0x104, "REANCHOR": 0x108,
     "CLUTTER": 0x10C, "TRACK": 0x110, "CFAR": 0x114, "GATE": 0x118,
     "BAND": 0x11C, "FLOOR": 0x120, "MOTION": 0x124, "STILL": 0x128,
-    "FALL": 0x12C, "STILL_HOPS": 0x130, "GAP_LIMIT": 0x134,
+    "FALL": 0x12C, "STILL_HOPS": 0x130, "GAP_LIMIT": 0x134, "DETECT": 0x138,
 }
 
 # Field positions and widths by register
@@ -21,6 +21,7 @@ FIELDS = {
     "MOTION": {"on": (0, 16), "off": (16, 16)},
     "STILL": {"enter": (0, 16), "exit": (16, 16)},
     "FALL": {"swing": (0, 7), "timeout": (16, 12)},
+    "DETECT": {"min_range": (0, 8), "peak": (8, 4), "second": (12, 4)},
     "SLOT_CFG": {"manual": (0, 1), "range_start": (8, 8), "span": (16, 4),
                  "angle": (24, 4)},
 }

@@ -498,7 +498,7 @@ def test_tracker():
     import track
     from common import steering
     p = dict(max_det=8, guard=1, train=4, scale=0x60, gate_range=8, gate_angle=1, birth=2,
-             death=3, default_span=4)
+             death=3, default_span=4, min_range=0, peak=1, second=0)
     bins, channels = 64, 8
     steer = steering(channels)
 
@@ -509,9 +509,12 @@ def test_tracker():
         for r, height, angle in peaks:
             power[r] = height
             power[r - 1] = power[r + 1] = height // 4
-            y_re[:, r] = steer[0][angle + channels // 2][::1]
-            y_im[:, r] = -steer[1][angle + channels // 2]
+            add_beam(y_re, y_im, r, angle, 1)
         return power, y_re, y_im
+
+    def add_beam(y_re, y_im, r, angle, weight):
+        y_re[:, r] += weight * steer[0][angle + channels // 2]
+        y_im[:, r] += -weight * steer[1][angle + channels // 2]
 
     step("CA-CFAR and peaks: strongest first, lower bin on equal power")
     power, _, _ = scene([(30, 50000, 0), (50, 90000, 0), (10, 50000, 0)])
@@ -520,11 +523,54 @@ def test_tracker():
     check(track.cfar_peaks(flat, p) == [], "detection on a flat profile")
     check(track.cfar_peaks(power, dict(p, max_det=1)) == [50], "MAX_DET limit")
 
+    step("smallest-of CFAR: a strong neighbour on one side does not mask a peak")
+    power, _, _ = scene([(30, 8000, 0), (34, 400000, 0)])
+    pooled = 16 * 8 * 8000 > 0x60 * sum(int(power[c]) for c in (27, 28, 29, 31, 32, 33, 34, 35))
+    check(not pooled and 30 in track.cfar_peaks(power, p), "peak beside a strong one")
+
+    step("MIN_RANGE: no detection below it, lower bins still train")
+    power, _, _ = scene([(3, 50000, 0), (12, 50000, 0)])
+    check(track.cfar_peaks(power, dict(p, min_range=4)) == [12], "peak below MIN_RANGE")
+    check(track.cfar_peaks(power, dict(p, min_range=12)) == [12], "peak at MIN_RANGE")
+    power, _, _ = scene([(12, 50000, 0)])
+    power[14] = power[15] = 400000
+    check(12 in track.cfar_peaks(power, dict(p, min_range=12, train=2)),
+          "bins below MIN_RANGE must still count as training cells")
+
+    step("PEAK: the peak test reaches PEAK bins on each side")
+    power = np.full(bins, 1000, dtype=np.int64)
+    power[20], power[22] = 60000, 50000
+    check(track.cfar_peaks(power, p) == [20, 22], "PEAK 1 keeps both")
+    check(track.cfar_peaks(power, dict(p, peak=2)) == [20], "PEAK 2 keeps the larger")
+    power[22] = 60000
+    check(track.cfar_peaks(power, dict(p, peak=2)) == [20], "PEAK 2 on equal power keeps the lower bin")
+
     step("angle of a detection: the steering row that matches")
     for angle in (-4, -1, 0, 3):
         power, y_re, y_im = scene([(30, 50000, angle)])
         got = track.best_angle(y_re, y_im, 30, steer[0], steer[1])
         check(got == angle, f"angle {angle} found as {got}")
+
+    step("second angle: kept above SECOND sixteenths, and only at a local maximum")
+    power, y_re, y_im = scene([(30, 50000, 2)])
+    add_beam(y_re, y_im, 30, -3, 1)
+    values = track.beam_powers(y_re, y_im, 30, steer[0], steer[1])
+    check(track.peak_angles(values, 4) in ([2, -3], [-3, 2]), f"angles {track.peak_angles(values, 4)}")
+    check(len(track.peak_angles(values, 0)) == 1, "SECOND 0 keeps one angle")
+    power, y_re, y_im = scene([(30, 50000, 2)])
+    check(len(track.peak_angles(track.beam_powers(y_re, y_im, 30, steer[0], steer[1]), 15)) == 1,
+          "a single occupant's sidelobe below 15/16 kept as a second angle")
+    values = [0, 10, 5, 0, 0, 0, 9, 1]
+    check(track.peak_angles(values, 4) == [-3, 2], f"local maxima {track.peak_angles(values, 4)}")
+    values = [9, 1, 0, 0, 0, 2, 0, 8]
+    check(track.peak_angles(values, 1) == [-4, 1], "wrapped neighbours: bin 3 is no maximum")
+    check(track.peak_angles([4, 4, 0, 0, 0, 0, 0, 0], 16) == [-4], "equal neighbour is no maximum")
+
+    step("two occupants in one range bin give two detections, first angle first")
+    power, y_re, y_im = scene([(30, 50000, 2)])
+    add_beam(y_re, y_im, 30, -2, 1)
+    got = track.detections_of(power, y_re, y_im, steer, dict(p, second=4))
+    check(sorted(got) == [(30, -2), (30, 2)] and len(got) == 2, f"detections {got}")
 
     step("birth after BIRTH hits, in detection order into the lowest free slots")
     slots = [track.TrackSlot() for _ in range(4)]
@@ -543,6 +589,22 @@ def test_tracker():
     power, y_re, y_im = scene([(22, 50000, 0), (43, 90000, 1)])
     track.track_hop(slots, tracked, [0, 0, 1, 0], power, y_re, y_im, steer, p)
     check(slots[1].range_start == 41 and slots[2].range_start == 18, "moves and holds")
+
+    step("a detection inside a gate starts no track")
+    power, y_re, y_im = scene([(22, 50000, 0), (43, 90000, 1), (48, 40000, 1)])
+    track.track_hop(slots, tracked, held, power, y_re, y_im, steer, p)
+    check(slots[3].kind == "free", "a second peak of one occupant claimed a slot")
+
+    step("a shadowed slot keeps its position and miss count")
+    shadow = [track.TrackSlot() for _ in range(3)]
+    for slot, start in zip(shadow, (24, 20)):
+        slot.kind, slot.range_start, slot.span, slot.misses = "live", start, 4, 1
+    power, y_re, y_im = scene([(23, 50000, 0)])
+    track.track_hop(shadow, [True] * 3, [0] * 3, power, y_re, y_im, steer, dict(p, death=2))
+    check((shadow[0].kind, shadow[0].range_start, shadow[0].misses) == ("live", 24, 1),
+          f"shadowed slot: {shadow[0].kind} at {shadow[0].range_start}, {shadow[0].misses} misses")
+    check((shadow[1].range_start, shadow[1].misses) == (21, 0), "the nearer slot takes the detection")
+    check(shadow[2].kind == "free", "the shared detection claimed a slot")
 
     step("coasting live slots die after DEATH misses")
     power, y_re, y_im = scene([])
