@@ -11,6 +11,7 @@ import numpy as np
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "plant"))
+sys.path.insert(0, str(HERE / "checks"))
 
 import event  # noqa: E402
 import feat  # noqa: E402
@@ -25,15 +26,16 @@ from rfft import range_profiles  # noqa: E402
 from track import TrackSlot, track_hop  # noqa: E402
 
 from frontend import (ADC_MAX, ADC_MIN, LIGHT_SPEED, SAMPLE_RATE,  # noqa: E402
-                      SENSOR_HEIGHT, SWEEP_HZ, WAVELENGTH, FrontEnd, angle_bin, range_bin)
+                      SENSOR_HEIGHT, SLOW_TIME_PERIOD, SWEEP_HZ, WAVELENGTH, FrontEnd)
 from make_case import Scene  # noqa: E402
 from registers import address, encode  # noqa: E402
+from tracks import occupant_place  # noqa: E402
 
 HOP_SECONDS = 16 * 200e-6
 
 # Thresholds set for the plant, with the real stillness and candidate timers
 REGISTERS = [
-    ("TRACK", {"track_en": 1, "max_det": 4, "birth": 3, "death": 8, "default_span": 8}),
+    ("TRACK", {"track_en": 1, "max_det": 8, "birth": 3, "death": 8, "default_span": 8}),
     ("CLUTTER", 5),
     ("MOTION", {"on": 0x7000, "off": 0x6E00}),
     ("STILL", {"enter": 0x6C00, "exit": 0x7000}),
@@ -109,10 +111,6 @@ class Holder:
         self.tracker = [TrackSlot() for _ in range(build.slots)]
         self.model = self
         self.generations = [0] * build.slots
-
-
-def chest(body, t):
-    return [p for p in body.points(t) if p[0].endswith("chest")][0][1]
 
 
 def run_scenario(build_name, name, spec, hop_limit, seed):
@@ -208,14 +206,14 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
         tracked = [not cfg["manual"] for cfg in params["slots"]]
         track_hop(holder.tracker, tracked, held, power, y_re[-1], y_im[-1], steer, params)
 
-        # Note which live slot follows each occupant
-        seconds = (h + 1) * HOP_SECONDS
+        # Note which live tracked slots lie on each occupant, at the time the table was formed
+        seconds = (16 * h - 1) * SLOW_TIME_PERIOD
         for body in scene.bodies:
-            position = chest(body, seconds)
-            centre, angle = range_bin(position), angle_bin(position, build.channels)
+            _, nearest, farthest, angle = occupant_place(body, seconds, build.channels)
             near = {(i, entry.generation) for i, entry in enumerate(table)
-                    if entry.live and abs(entry.range_start + entry.span // 2 - centre)
-                    <= params["gate_range"] and abs(entry.angle - angle) <= params["gate_angle"]}
+                    if entry.live and not entry.manual
+                    and nearest - 2 <= entry.range_start + entry.span // 2 <= farthest + 2
+                    and abs(entry.angle - angle) <= 1}
             tracks.setdefault(body.key, []).append(near)
 
         if h % 250 == 249:

@@ -14,32 +14,39 @@ from frontend import BUILDS, SLOW_TIME_PERIOD, angle_bin, range_bin  # noqa: E40
 from make_case import Scene  # noqa: E402
 
 
-def chest_tracks(spec, hops):
-    """Range bin and angle bin of every body's chest when each hop's table is formed.
+def occupant_place(body, t, channels):
+    """Nearest and farthest range bin of a body's points, and its chest's angle bin.
+
+    The tracker may follow any part of a body (the feet lie several bins
+    beyond the chest for a sensor above the occupant), so a slot anywhere on
+    the body's range extent follows it.
+    """
+    points = body.points(t)
+    ranges = [float(range_bin(p[1])) for p in points]
+    chest = [p for p in points if p[0].endswith("chest")][0][1]
+    return float(range_bin(chest)), min(ranges), max(ranges), angle_bin(chest, channels)
+
+
+def body_tracks(spec, hops):
+    """Place of every body when each hop's table is formed.
 
     The table of hop h comes from the tracker run on the last slow-time sample
-    of hop h - 1, so the chest is placed at that sample's time.
+    of hop h - 1, so the body is placed at that sample's time.
     """
     channels = 4 * BUILDS[spec["build"]]["num_tx"]
     scene = Scene(spec["scene"], np.random.default_rng(spec.get("seed", 1)))
     start = spec["scene"].get("start_time", 0.0)
-    result = []
-    for body in scene.bodies:
-        places = {}
-        for h in hops:
-            t = start + (16 * h - 1) * SLOW_TIME_PERIOD
-            chest = [p for p in body.points(t) if p[0].endswith("chest")][0][1]
-            places[h] = (float(range_bin(chest)), angle_bin(chest, channels))
-        result.append((body.key, places))
-    return result
+    return [(body.key, {h: occupant_place(body, start + (16 * h - 1) * SLOW_TIME_PERIOD, channels)
+                        for h in hops})
+            for body in scene.bodies]
 
 
 def near_slots(chosen, place, range_tolerance, angle_tolerance):
-    """(slot, generation) of the live tracked slots whose centre and angle lie near a chest."""
-    centre, angle = place
+    """(slot, generation) of the live tracked slots on a body's range extent and near its angle."""
+    _, nearest, farthest, angle = place
     return {(r["slot"], r["generation"]) for r in chosen
             if r["live"] and not r["manual"]
-            and abs(r["range_start"] + r["span"] // 2 - centre) <= range_tolerance
+            and nearest - range_tolerance <= r["range_start"] + r["span"] // 2 <= farthest + range_tolerance
             and abs(r["angle"] - angle) <= angle_tolerance}
 
 
@@ -47,10 +54,10 @@ def crossing(spec, all_records, options, log):
     """Two occupants that cross in range each keep one live slot generation through the hops."""
     first, last = options["hops"]
     hops = list(range(first, last + 1))
-    range_tolerance = options.get("range_tolerance", 4)
+    range_tolerance = options.get("range_tolerance", 2)
     angle_tolerance = options.get("angle_tolerance", 1)
     run = options.get("run", 0)
-    bodies = chest_tracks(spec, hops)
+    bodies = body_tracks(spec, hops)
     if len(bodies) != 2:
         raise CheckError(f"a crossing needs two bodies, the scene has {len(bodies)}")
     by_hop = {h: [r for r in all_records if r["hop"] == h and r["run"] == run] for h in hops}
@@ -64,9 +71,9 @@ def crossing(spec, all_records, options, log):
     gap_first = a[first][0] - b[first][0]
     gap_last = a[last][0] - b[last][0]
     closing = abs(gap_first - gap_last)
-    log(f"{name_a} at range bin {a[first][0]:.1f} to {a[last][0]:.1f}, angle bin "
-        f"{a[first][1]}; {name_b} at {b[first][0]:.1f} to {b[last][0]:.1f}, angle bin "
-        f"{b[first][1]}; {closing:.1f} bins of closing over hops {first} to {last}")
+    log(f"{name_a} chest at range bin {a[first][0]:.1f} to {a[last][0]:.1f}, angle bin "
+        f"{a[first][3]}; {name_b} chest at {b[first][0]:.1f} to {b[last][0]:.1f}, angle bin "
+        f"{b[first][3]}; {closing:.1f} bins of closing over hops {first} to {last}")
     if gap_first * gap_last > 0:
         failures.append(f"the chests do not pass each other in range within hops {first} to {last}")
     if closing < options.get("min_closing", 0):
