@@ -138,6 +138,7 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
     table = None
     alarms, candidates, births, deaths = [], [], 0, 0
     tracks = {}
+    tables = []
 
     for h in range(hops):
         # Synthesize and range-process the hop's ramps
@@ -215,34 +216,56 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
                     and nearest - 2 <= entry.range_start + entry.span // 2 <= farthest + 2
                     and abs(entry.angle - angle) <= 1}
             tracks.setdefault(body.key, []).append(near)
+        tables.append(({(i, entry.generation) for i, entry in enumerate(table) if entry.live},
+                       {i for i, s in enumerate(state) if s.state in event.HELD_STATES}))
 
         if h % 250 == 249:
             print(f"full-length: {build_name} {name}: hop {h + 1} of {hops}, "
                   f"{len(candidates)} candidates, {len(alarms)} alarms", flush=True)
     return dict(hops=hops, alarms=alarms, candidates=candidates, births=births, deaths=deaths,
-                tracks=tracks)
+                tracks=tracks, tables=tables)
 
 
-def followers(history):
-    """Slot generations that follow an occupant at every hop from the first hop it is followed.
+def crossing_outcome(tracks, tables):
+    """Failures of a crossing, and the hops at which a live track left its occupant.
 
-    A death or a rebirth in between would have advanced the generation, so a
-    generation that is near the occupant at every hop kept it live throughout.
+    The slot generation that first follows an occupant must stay live to the
+    end, the two occupants must start on different slots, and at the end each
+    generation must lie on its own occupant unless the slot is held, because a
+    held slot keeps its position.
     """
-    followed = [near for near in history if near]
-    if not followed:
-        return set()
-    start = history.index(followed[0])
-    return set.intersection(*history[start:])
+    failures, strays, chosen = [], {}, {}
+    for key, history in tracks.items():
+        first = next((h for h, near in enumerate(history) if near), None)
+        if first is None:
+            failures.append(f"{key} never followed")
+            continue
+        kept = [pair for pair in sorted(history[first])
+                if all(pair in live for live, _ in tables[first:])]
+        if not kept:
+            failures.append(f"{key}: its first track, born by hop {first}, dies before the end")
+            continue
+        pair = kept[0]
+        chosen[key] = pair
+        strays[key] = [h for h in range(first, len(history))
+                       if pair not in history[h] and pair[0] not in tables[h][1]]
+        if strays[key] and strays[key][-1] == len(history) - 1:
+            failures.append(f"{key}: slot {pair[0]} is off the occupant at the end")
+    slots = [pair[0] for pair in chosen.values()]
+    if len(slots) == 2 and slots[0] == slots[1]:
+        failures.append(f"both occupants start on slot {slots[0]}")
+    return failures, strays, chosen
 
 
-def crossing_kept(tracks):
-    """Names of the occupants lost, and whether the two kept tracks share a slot."""
-    kept = {key: followers(history) for key, history in tracks.items()}
-    lost = [key for key, pairs in kept.items() if not pairs]
-    sets = list(kept.values())
-    shared = not lost and len(sets) == 2 and all(a[0] == b[0] for a in sets[0] for b in sets[1])
-    return lost, shared
+def hop_ranges(hops):
+    """Hop numbers written as runs, such as 443-453, 468."""
+    runs = []
+    for h in hops:
+        if runs and h == runs[-1][1] + 1:
+            runs[-1][1] = h
+        else:
+            runs.append([h, h])
+    return ", ".join(f"{a}-{b}" if b > a else f"{a}" for a, b in runs)
 
 
 def main():
@@ -272,12 +295,14 @@ def main():
                 outcome += (f", first candidate at hop {first_candidate[0]}" if first_candidate
                             else ", no candidate")
             else:
-                lost, shared = crossing_kept(result["tracks"])
-                if lost:
-                    outcome = "FAIL, lost: " + ", ".join(lost)
-                    failures.append(f"{build_name} {name}")
-                elif shared:
-                    outcome = "FAIL, both occupants followed by one slot"
+                found, strays, chosen = crossing_outcome(result["tracks"], result["tables"])
+                for key, hops in strays.items():
+                    if hops:
+                        print(f"full-length: {build_name} {name}: {key}'s slot {chosen[key][0]} is "
+                              f"off {key} and not held at {len(hops)} hops ({hop_ranges(hops)})",
+                              flush=True)
+                if found:
+                    outcome = "FAIL, " + "; ".join(found)
                     failures.append(f"{build_name} {name}")
                 else:
                     outcome = "both tracks live from birth to the end"
