@@ -6,12 +6,17 @@ from pathlib import Path
 
 import numpy as np
 
-from outputs import CheckError
+from outputs import CheckError, read_lines
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "plant"))
 
+from caseio import read_apb  # noqa: E402
+from common import Build  # noqa: E402
 from frontend import BUILDS, SLOW_TIME_PERIOD, angle_bin, range_bin  # noqa: E402
 from make_case import Scene  # noqa: E402
+from regs import RegisterFile  # noqa: E402
+from track import cfar_peaks  # noqa: E402
 
 
 def occupant_place(body, t, channels):
@@ -95,4 +100,34 @@ def crossing(spec, all_records, options, log):
     # Two different slots, one for each occupant
     if all(kept) and not any(x[0] != y[0] for x, y in itertools.product(*kept)):
         failures.append(f"both occupants are followed by the same slot {sorted(kept[0])}")
+    return failures
+
+
+def hop_power(case_dir):
+    """{hop: P(r) list} from the hop-power dump."""
+    return {int(words[0]): [int(w, 16) for w in words[1:]]
+            for words in read_lines(case_dir, "act_hp.txt")}
+
+
+def minimum_range(case_dir, all_records, options, log):
+    """No tracked slot lies below MIN_RANGE, although CFAR without it sees a peak there."""
+    build = Build(options["build"])
+    params = RegisterFile(build, read_apb(Path(case_dir) / "apb.txt")).pre_run.per_hop()
+    bound = params["min_range"]
+    failures = [f"hop {r['hop']} slot {r['slot']}: live at centre bin "
+                f"{r['range_start'] + r['span'] // 2}, below MIN_RANGE {bound}"
+                for r in all_records if r["live"] and not r["manual"]
+                and r["range_start"] + r["span"] // 2 < bound]
+
+    # The case must have a peak below the bound and a track above it
+    powers = hop_power(case_dir)
+    below = [h for h, power in sorted(powers.items())
+             if any(r < bound for r in cfar_peaks(power, dict(params, min_range=0)))]
+    tracked = sorted({r["hop"] for r in all_records if r["live"] and not r["manual"]})
+    log(f"MIN_RANGE {bound}: CFAR without it finds a peak below bin {bound} in {len(below)} of "
+        f"{len(powers)} hops; a tracked slot is live in {len(tracked)} hops")
+    if not below:
+        failures.append(f"no hop has a CFAR peak below bin {bound}, so the case shows nothing")
+    if len(tracked) < options.get("min_tracked_hops", 1):
+        failures.append(f"a tracked slot is live in {len(tracked)} hops only")
     return failures
