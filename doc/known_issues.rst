@@ -39,6 +39,21 @@ other kind is not excused.
        reset gates and a DEATH count of 8 (``make model-full-length``). The
        RTL scenario ``test-top-large-trk-cross`` covers only about three bins
        of closing.
+   * - Crossing over ten range bins, large build
+       (``test-top-large-trk-cross-long``)
+     - Failing test
+     - The RTL matches the model. The tracker keeps one detection for each
+       range peak, so while the two walkers share a peak (hops 13 to 20) only
+       the stronger one is detected, and the outbound walker's slot coasts and
+       dies. The case check needs one live slot generation on each walker
+       from hop 6 to hop 29.
+   * - Held slot with ``MAX_DET`` at its reset value
+       (``test-top-r2-held-miss``)
+     - Failing test
+     - The RTL matches the model. Slot 0 of this case is born on the residue
+       at range bin 0. With ``MAX_DET`` 8 that residue is detected again at
+       hop 8 and clears the slot's miss count, so the slot is still live at
+       hops 14 and 15, where the case expects its death.
    * - Residue at range bin 0
      - Weakness
      - The lane mean is removed before the range window, so a moving
@@ -52,6 +67,12 @@ other kind is not excused.
        window. Partly filled columns are invalid and are held to the Parseval
        bound only; held to the dB target as a trial, one 16-sample column of
        ``test-top-large-eight-slots`` missed by 0.498 dB.
+   * - Fall entering the column window (``test-top-small-fall-entering``)
+     - Failing test
+     - The RTL matches the model. A fall that starts at hop 10 puts its
+       energy into the newest samples of the window, under the outer taper.
+       The full columns of hops 10 and 11 miss the 0.25 dB target by 0.287 dB
+       (v = 18) and 0.394 dB (v = -61) against float64.
    * - Accuracy of energy only at the window edges
      - Weakness
      - Synthetic columns whose energy lies only under the outer taper of the
