@@ -38,31 +38,31 @@ def fast_cfar(power, p):
     """The model's CFAR on int64 arrays, falling back to the model where a sum could overflow."""
     values = np.asarray(power, dtype=np.int64)
     bins = len(values)
-    width = p["train"]
-    largest = int(values.max()) if bins else 0
-    if largest >= 1 << 44:
+    guard, train, reach = p["guard"], p["train"], p["guard"] + p["train"]
+    if bins == 0 or int(values.max()) >= 1 << 44:
         return MODEL_CFAR(power, p)
 
-    # Training cells on each side, clipped at the profile edges
-    padded = np.concatenate([np.zeros(p["guard"] + width, dtype=np.int64), values,
-                             np.zeros(p["guard"] + width, dtype=np.int64)])
-    present = np.concatenate([np.zeros(p["guard"] + width, dtype=np.int64),
-                              np.ones(bins, dtype=np.int64),
-                              np.zeros(p["guard"] + width, dtype=np.int64)])
-    total = np.zeros(bins, dtype=np.int64)
-    count = np.zeros(bins, dtype=np.int64)
-    centre = p["guard"] + width
-    for d in range(p["guard"] + 1, p["guard"] + width + 1):
-        for sign in (-1, 1):
-            total += padded[centre + sign * d:centre + sign * d + bins]
-            count += present[centre + sign * d:centre + sign * d + bins]
+    # Smallest-of test: either training side alone may pass the cell
+    margin = max(reach, p["peak"])
+    padded = np.concatenate([np.zeros(margin, dtype=np.int64), values,
+                             np.zeros(margin, dtype=np.int64)])
+    present = np.concatenate([np.zeros(margin, dtype=np.int64), np.ones(bins, dtype=np.int64),
+                              np.zeros(margin, dtype=np.int64)])
+    passed = np.zeros(bins, dtype=bool)
+    for side in (-1, 1):
+        total = np.zeros(bins, dtype=np.int64)
+        count = np.zeros(bins, dtype=np.int64)
+        for d in range(guard + 1, reach + 1):
+            total += padded[margin + side * d:margin + side * d + bins]
+            count += present[margin + side * d:margin + side * d + bins]
+        passed |= (count > 0) & (16 * count * values > p["scale"] * total)
 
-    # Threshold and local maximum
-    left = np.concatenate([[0], values[:-1]])
-    right = np.concatenate([values[1:], [0]])
-    hit = (count > 0) & (16 * count * values > p["scale"] * total)
-    hit &= (values > left) & (values >= right)
-    detected = [int(r) for r in np.nonzero(hit)[0]]
+    # Peak over PEAK bins on each side, and the minimum range
+    for k in range(1, p["peak"] + 1):
+        passed &= values > padded[margin - k:margin - k + bins]
+        passed &= values >= padded[margin + k:margin + k + bins]
+    passed[:min(p["min_range"], bins)] = False
+    detected = [int(r) for r in np.nonzero(passed)[0]]
     detected.sort(key=lambda r: (-int(values[r]), r))
     return detected[:p["max_det"]]
 
@@ -75,7 +75,8 @@ def check_fast_cfar(params, trials=200):
         power = rng.integers(0, 1 << int(rng.integers(4, 44)), bins)
         power[rng.integers(0, bins, 6)] *= 40
         p = dict(params, guard=int(rng.integers(0, 8)), train=int(rng.integers(1, 16)),
-                 scale=int(rng.integers(0, 256)), max_det=int(rng.integers(1, 9)))
+                 scale=int(rng.integers(0, 256)), max_det=int(rng.integers(1, 9)),
+                 min_range=int(rng.integers(0, 40)), peak=int(rng.integers(1, 8)))
         if fast_cfar(power, p) != MODEL_CFAR(power, p):
             raise RuntimeError(f"array CFAR differs from the model on trial {trial}")
 
@@ -193,6 +194,7 @@ def run(scenario, writes, progress=None, stop_early=True):
     table = None
     alarms, trace, records = [], [[] for _ in range(build.slots)], []
     subject = scenario.get("subject")
+    candidate_hop = [0] * build.slots
     stopped = None
 
     for h in range(hops):
@@ -224,8 +226,6 @@ def run(scenario, writes, progress=None, stop_early=True):
                 if new_table[i].generation != table[i].generation:
                     state[i].clear()
             table = new_table
-        for s in state:
-            s.maxima.append(0)
 
         # Beamform live slots only: a slot that turns live starts a new generation with an
         # empty ring, so the samples of a slot that is not live are never read
@@ -238,18 +238,17 @@ def run(scenario, writes, progress=None, stop_early=True):
             ring_re[i] = np.concatenate([ring_re[i, 16:], q_re])
             ring_im[i] = np.concatenate([ring_im[i, 16:], q_im])
             s.fill = min(128, s.fill + 16)
-            s.maxima[-1] = int(max(np.abs(q_re).max(), np.abs(q_im).max()))
             if s.fill < 128:
                 continue
 
             # Column, features and decision of a valid column
-            e = stft.exponent(s.maxima)
-            column_fft, shift, _ = stft.column(ring_re[i], ring_im[i], e)
+            column_fft, e, shift, _ = stft.column(ring_re[i], ring_im[i])
             column = stft.velocity_order(column_fft)
-            f = feat.features(column, 2 * e + shift, 1, params)
+            scale = stft.scale(e, shift)
+            f = feat.features(column, scale, 1, params)
             envelope = f["env10"]
             if f["below_floor"]:
-                envelope = feat.features(column, 2 * e + shift, 1, dict(params, floor=0))["env10"]
+                envelope = feat.features(column, scale, 1, dict(params, floor=0))["env10"]
             s.history = [f["entry"]] + s.history[:15]
             s.centroid = feat.returned_centroid(f["c16"])
             before = s.state
@@ -257,12 +256,15 @@ def run(scenario, writes, progress=None, stop_early=True):
                                                    feat.swing(s.history), params)
             records.append((h, i, entry.generation, f["total"], envelope, entry.range_start,
                             entry.span, entry.angle))
+            if s.state == event.CANDIDATE and before != event.CANDIDATE:
+                candidate_hop[i] = h
+
+            # An alarm lies on the subject when its slot did at the candidate hop or does now
             if s.state == event.ALARM and before != event.ALARM:
-                seconds = (h + 1) * HOP_SECONDS
                 others = [b for k, b in enumerate(scene.bodies) if k != subject]
-                on_subject = (subject is not None and
-                              near_body(entry, scene.bodies[subject], seconds, build.channels,
-                                        others))
+                on_subject = subject is not None and any(
+                    near_body(entry, scene.bodies[subject], (hop + 1) * HOP_SECONDS,
+                              build.channels, others) for hop in (candidate_hop[i], h))
                 alarms.append((h, i, int(on_subject)))
 
         # Note each change of a slot's generation, live flag or state
