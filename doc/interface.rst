@@ -274,13 +274,13 @@ without error and changes nothing.
      - ``CLUTTER``
      - RW
      - yes
-     - 6
+     - 5
      - [3:0] background shift s, 4 to 10 (alpha = 2^-s)
    * - 0x110
      - ``TRACK``
      - RW
      - yes
-     - 0x48380
+     - 0x88340
      - [0] TRACK_EN, [7:4] MAX_DET (1 to 8), [11:8] BIRTH (1 to 15),
        [15:12] DEATH (1 to 15), [19:16] DEFAULT_SPAN (1 to 8)
    * - 0x114
@@ -294,7 +294,7 @@ without error and changes nothing.
      - ``GATE``
      - RW
      - yes
-     - 0x108
+     - 0x10C
      - [7:0] range gate in bins, [11:8] angle gate in bins
    * - 0x11C
      - ``BAND``
@@ -307,25 +307,25 @@ without error and changes nothing.
      - ``FLOOR``
      - RW
      - yes
-     - 0x5000
+     - 0x6000
      - [15:0] energy floor, an energy code
    * - 0x124
      - ``MOTION``
      - RW
      - yes
-     - 0x60006400
+     - 0x6E007000
      - [15:0] MOTION_ON, [31:16] MOTION_OFF; energy codes
    * - 0x128
      - ``STILL``
      - RW
      - yes
-     - 0x60005C00
+     - 0x70006C00
      - [15:0] STILL_ENTER, [31:16] STILL_EXIT; energy codes
    * - 0x12C
      - ``FALL``
      - RW
      - yes
-     - 0x02710014
+     - 0x0271000F
      - [6:0] FALL_SWING in bins, [27:16] CAND_TIMEOUT in hops
    * - 0x130
      - ``STILL_HOPS``
@@ -356,6 +356,20 @@ without error and changes nothing.
 
 ``SLOT_CFG`` and ``SLOT_STATE`` exist for s below S; the addresses of the
 other slots are unmapped.
+
+The reset values of the clutter, tracker, floor, motion, stillness and fall
+registers form one operating point for the detection target, so you only need
+to set ``TRACK_EN`` and ``CTRL.ENABLE``. They were chosen on the tuning
+scenario set of the top-level verification (``make detect-tune``), run
+through the model with the real hop timing and the stillness time of 3,125
+hops. ``FLOOR`` lies above the energy of noise-only columns, so noise never
+enters the swing history. ``STILL_ENTER`` lies above the energy that the
+breathing of a person lying still leaves after the clutter filter, and
+``MOTION_ON`` below that of walking. ``FALL_SWING`` of 15 bins (1.5 m/s)
+separates most falls from walking, whose lowest 10% envelope seldom passes
+-14 bins. ``DEFAULT_SPAN`` of 8 bins and a range gate of 12 bins cover one
+body, so the parts of one body seldom claim slots of their own. Their
+figures are given in the README under Measured results.
 
 Field limits
 ~~~~~~~~~~~~
@@ -777,6 +791,12 @@ A hop in STILL_CHECK with STILL_ENTER <= E < STILL_EXIT holds the count. An
 alarm is raised only on the STILL_CHECK to ALARM transition, so there is no
 alarm without a candidate fall followed by stillness. A slow slump whose
 swing stays below ``FALL_SWING`` never becomes a candidate and is not a fall.
+
+A slow slump to the floor counts as a non-fall activity, so an alarm on it is
+a false alarm. The block recognizes a fall by a fast recession followed by
+stillness, and a slump is as slow as sitting or lying down, so alarming on it
+would mean alarming on those too. Software that must report a person who
+stays on the floor can follow the slot's energy and position over time.
 
 A slot in CANDIDATE, STILL_CHECK or ALARM is held (see Tracker).
 
