@@ -61,6 +61,8 @@ def main():
     parser.add_argument("--whole", action="store_true",
                         help="run every scenario to its end instead of stopping once decided")
     parser.add_argument("--out", type=Path, default=Path("build/detect"))
+    parser.add_argument("--report", action="store_true",
+                        help="report the results already written instead of running")
     args = parser.parse_args()
 
     # Write the set and pick the scenarios
@@ -77,27 +79,41 @@ def main():
     print(f"detect: {args.set} set, {len(scenarios)} scenarios on {args.jobs} processes, "
           f"register writes after the enables: {overrides or 'none'}", flush=True)
 
-    # Run the scenarios side by side, longest first
+    # Run the scenarios side by side, one of each class and build in turn
     jobs = [(s, overrides, not args.whole, results_dir)
-            for s in sorted(scenarios, key=lambda s: (s["build"] != "large", -s["seconds"]))]
+            for s in sorted(scenarios, key=lambda s: (s["name"][-2:], s["build"], s["class"]))]
     by_name = {s["name"]: s for s in scenarios}
     results = {}
     started = time.time()
-    with multiprocessing.Pool(args.jobs) as pool:
-        for result in pool.imap_unordered(work, jobs):
-            spec = by_name[result["name"]]
-            results[result["name"]] = result
-            if result["error"]:
-                outcome = "CRASH"
-            else:
-                alarmed, false_alarms = judge(spec, result)
-                outcome = ("fall alarmed" if alarmed else "FALL MISSED") if spec["fall"] else \
-                    "no alarm"
-                if false_alarms:
-                    outcome += f", {false_alarms} FALSE ALARM(S)"
-                hops = result["stopped"] + 1 if result["stopped"] is not None else result["hops"]
-                outcome += f" ({hops} of {result['hops']} hops, {result['seconds']:.0f} s)"
-            print(f"detect: [{len(results)}/{len(jobs)}] {spec['name']}: {outcome}", flush=True)
+    pool = None
+    missing = 0
+    if args.report:
+        stream = [json.loads((results_dir / f"{s['name']}.json").read_text()) for s in scenarios
+                  if (results_dir / f"{s['name']}.json").exists()]
+        missing = len(scenarios) - len(stream)
+        scenarios = [s for s in scenarios if (results_dir / f"{s['name']}.json").exists()]
+        print(f"detect: report of {len(stream)} results, {missing} scenarios not run",
+              flush=True)
+    else:
+        pool = multiprocessing.Pool(args.jobs)
+        stream = pool.imap_unordered(work, jobs)
+    for result in stream:
+        spec = by_name[result["name"]]
+        results[result["name"]] = result
+        if result["error"]:
+            outcome = "CRASH"
+        else:
+            alarmed, false_alarms = judge(spec, result)
+            outcome = ("fall alarmed" if alarmed else "FALL MISSED") if spec["fall"] else \
+                "no alarm"
+            if false_alarms:
+                outcome += f", {false_alarms} FALSE ALARM(S)"
+            hops = result["stopped"] + 1 if result["stopped"] is not None else result["hops"]
+            outcome += f" ({hops} of {result['hops']} hops, {result['seconds']:.0f} s)"
+        print(f"detect: [{len(results)}/{len(jobs)}] {spec['name']}: {outcome}", flush=True)
+    if pool:
+        pool.close()
+        pool.join()
 
     # Misses, false alarms and crashes with their traces
     failures = 0
@@ -146,6 +162,9 @@ def main():
           f"{failures} crashed")
     if failures:
         print("detect: FAIL, scenarios crashed")
+        return 1
+    if missing:
+        print(f"detect: FAIL, {missing} scenarios of the set have no result")
         return 1
     print("detect: targets " + ("met" if met else "NOT MET"))
     return 0 if met else 1
