@@ -150,7 +150,7 @@ def activity_plan(rng, kind, room):
     return bodies, end, subject
 
 
-def make_set(name, seed):
+def make_set(name, seed, verbose=False):
     rng = np.random.default_rng(seed)
     scenarios = []
     for build in ("small", "large"):
@@ -173,8 +173,9 @@ def make_set(name, seed):
                     "seed": int(rng.integers(1, 1 << 30)), "seconds": seconds,
                     "activity_end": round(end, 2),
                     "scene": {"room": room, "bodies": bodies}})
-                print(f"make_sets: {scenarios[-1]['name']}, room {room['width']} x "
-                      f"{room['depth']} m, {seconds} s", flush=True)
+                if verbose:
+                    print(f"make_sets: {scenarios[-1]['name']}, room {room['width']} x "
+                          f"{room['depth']} m, {seconds} s", flush=True)
     return scenarios
 
 
@@ -183,7 +184,7 @@ def main():
     parser.add_argument("set", choices=sorted(SEEDS))
     parser.add_argument("out", type=Path)
     args = parser.parse_args()
-    scenarios = make_set(args.set, SEEDS[args.set])
+    scenarios = make_set(args.set, SEEDS[args.set], verbose=True)
     args.out.parent.mkdir(parents=True, exist_ok=True)
     args.out.write_text(json.dumps(scenarios, indent=1) + "\n")
     falls = sum(s["fall"] for s in scenarios)

@@ -35,14 +35,16 @@ def replay(spec, records, p):
         s = slots.get(slot)
         if s is None or s["generation"] != generation:
             s = slots[slot] = dict(generation=generation, history=[0] * 16,
-                                   state=event.MONITOR, timer=0, count=0)
+                                   state=event.MONITOR, timer=0, count=0, candidate=record)
         entry = envelope if total >= p["floor"] else 0
         s["history"] = [entry] + s["history"][:15]
         before = s["state"]
         s["state"], s["timer"], s["count"] = event.step(s["state"], s["timer"], s["count"],
                                                         total, feat.swing(s["history"]), p)
+        if s["state"] == event.CANDIDATE and before != event.CANDIDATE:
+            s["candidate"] = record
         if s["state"] == event.ALARM and before != event.ALARM:
-            alarms.append((h, record))
+            alarms.append((s["candidate"], record))
     return alarms
 
 
@@ -50,11 +52,12 @@ def judge(spec, alarms, scene, channels):
     subject = spec["subject"]
     on_subject = 0
     false_alarms = 0
-    for h, record in alarms:
-        entry = SimpleNamespace(range_start=record[5], span=record[6], angle=record[7])
-        others = [b for k, b in enumerate(scene.bodies) if k != subject]
-        if subject is not None and near_body(entry, scene.bodies[subject],
-                                             (h + 1) * HOP_SECONDS, channels, others):
+    others = [b for k, b in enumerate(scene.bodies) if k != subject]
+    for pair in alarms:
+        if subject is not None and any(
+                near_body(SimpleNamespace(range_start=record[5], span=record[6], angle=record[7]),
+                          scene.bodies[subject], (record[0] + 1) * HOP_SECONDS, channels, others)
+                for record in pair):
             on_subject += 1
         else:
             false_alarms += 1
