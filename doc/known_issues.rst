@@ -84,11 +84,22 @@ other kind is not excused.
        below zero the code is the mantissa alone and the order of codes is
        not kept. Real columns stay above that range by estimate; it has not
        been checked exhaustively.
-   * - Reset value of ``FLOOR``
+   * - Scenarios of the evaluation set on the RTL
+       (``test-top-detect-small-fall``, ``test-top-detect-small-sit``,
+       ``test-top-detect-small-enables``, ``test-top-detect-large-fall``,
+       ``test-top-detect-large-bend``)
+     - Failing test
+     - The model holds the new reset values of ``CLUTTER``, ``TRACK``,
+       ``GATE``, ``FLOOR``, ``MOTION``, ``STILL`` and ``FALL`` and the
+       smallest-of CFAR tracker, and the RTL of this tree holds neither, so
+       records differ from the first tracked hop.
+   * - Stillness of an empty place
      - Weakness
-     - At its reset value (0x5000) the floor lies below the noise-only
-       columns of the plant, so a sitting person's noise enters the swing
-       history unless software raises ``FLOOR``. The tests set it.
+     - STILL_CHECK counts every hop whose energy is below ``STILL_ENTER``,
+       and noise alone is below it. A slot that becomes a candidate while a
+       walker passes is held in place, so when the walker leaves it counts
+       stillness and raises an alarm after ``STILL_HOPS``. The tuning runs
+       showed this on fast walks in the large build.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The

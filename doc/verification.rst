@@ -596,3 +596,131 @@ a shared eight-core machine the small-build fall took 274 s and the crossing
 53 to 114 s, the large-build crossing took 349 s and a large-build fall
 731 s (the command of ``make model-full-length``, one build and scenario
 at a time).
+
+Detection figures
+~~~~~~~~~~~~~~~~~
+
+The detection target is measured on two scenario sets that
+``dv/detect/make_sets.py`` draws from fixed seeds: a tuning set, on which the
+reset values of the thresholds and timers were chosen, and an evaluation set,
+which was run once after those values were frozen and was not used for any
+choice. Each set covers both builds, with at least a third of its scenarios
+in each, and every class below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Scenario
+     - Counts as
+   * - Fall forward
+     - A short walk, then a fall along the heading
+     - Fall
+   * - Fall sideways
+     - A short walk, then a fall to the left or right
+     - Fall
+   * - Fall beside walker
+     - A fall forward or sideways while a second occupant walks
+     - Fall
+   * - Walk
+     - A walk with one turn, then standing
+     - Non-fall
+   * - Sit down
+     - A short walk, then sitting down
+     - Non-fall
+   * - Lie on bed
+     - A short walk, sitting down, then lying down at bed height
+     - Non-fall
+   * - Bend to floor
+     - A short walk, a crouch with the hands at the floor and standing up
+     - Non-fall
+   * - Slow slump
+     - A short walk, then a slump to the floor over 4 to 8 s
+     - Non-fall
+   * - Crossing
+     - Two occupants on opposite headings whose paths meet, then standing
+     - Non-fall
+
+Each scenario draws its room size, furniture, positions, heading, walking
+speed, fall duration and body size (0.85 to 1.12 times the standard body).
+Rooms of the small build are 2.2 to 4.3 m deep and those of the large build
+4.0 to 9.1 m deep, within the 4.8 m and 9.6 m ranges. A placement is kept only
+if every body point stays inside the room, inside the range and within about
+37 degrees of boresight for the whole scenario. Every scenario lasts until
+1 s after the full stillness time of 3,125 hops that follows its last
+activity. The body model adds a ``crouch`` target for ``bend``, a ``size``
+factor per body and rooms given by width, depth and furniture.
+
+``make detect`` runs the evaluation set and ``make detect-tune`` the tuning
+set, each scenario in its own process (``DETECT_JOBS``, all cores by
+default). ``dv/detect/scenario.py`` runs the model's units hop by hop as
+``dv/model/full_length.py`` does, at the real hop timing and with ideal
+ramps, and writes only the enables (``TRACK_EN``) over the reset values. It
+saves time in three ways that leave the model's results unchanged:
+
+* Slots that are not live skip beamforming and columns. Their results are
+  never read, because a slot that turns live starts a new generation.
+* The CFAR runs on arrays. Before each run it is compared with the model's
+  CFAR on random profiles.
+* A run stops once its outcome is fixed, at the faller's alarm or when no
+  slot is in CANDIDATE or STILL_CHECK and fewer hops remain than an alarm
+  needs.
+
+The candidates and alarms of the runner matched those of
+``dv/model/full_length.py`` on the same ADC codes over 700 hops of a small
+fall and 500 hops of a large one. The plant of the runner synthesizes a chunk
+of hops in one array step, in single precision, with each range rate taken
+from consecutive ramps. It draws the same noise as ``dv/plant/make_case.py``
+and its ADC codes differ from it by at most one code.
+
+A fall counts as alarmed when an alarm is raised in a slot that lies on the
+faller (within 12 bins of the faller's points in range, weighing one angle bin
+as two range bins, and nearer the faller than any other occupant). Every other
+alarm is a false alarm, also in a fall scenario, and the false alarms are
+counted per 50 non-fall scenarios. A scenario that crashes fails the run.
+The report prints each miss and false alarm with its scenario, seed and the
+state trace of every slot that was live, and the figures per build and class.
+
+The reset values were chosen in two runs of the tuning set. The first ran on
+the tracker before its smallest-of CFAR, peak width, second angle and gated
+births, and gave the energy levels of noise, breathing, walking and falls and
+the swing of each class. The second ran on the current tracker with the
+chosen values and was stopped after two scenarios, because the shared machine
+ran about five times slower than in the first run. ``dv/detect/sweep.py``
+replays the event rules on the features that a tuning run records, one
+threshold at a time. It does not replay the tracker, so its figures only
+guide the next full run. The evaluation set was then run once with the
+frozen values.
+
+Five top-level tests run scenarios of the evaluation set on the RTL,
+bit-exact against the model (``dv/detect/make_top_cases.py`` writes their
+case files). Each starts 45 ms before the end of the scenario's main
+activity, with ``TRACK_EN`` set, ``STILL_HOPS`` at 2 and every other register
+at reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Scenario
+   * - ``top-detect-small-fall``
+     - 24
+     - ``eval-small-fall-forward-00``
+   * - ``top-detect-small-sit``
+     - 24
+     - ``eval-small-sit-down-00``
+   * - ``top-detect-large-fall``
+     - 24
+     - ``eval-large-fall-sideways-00``
+   * - ``top-detect-large-bend``
+     - 24
+     - ``eval-large-bend-to-floor-00``
+   * - ``top-detect-small-enables``
+     - 16
+     - ``eval-small-fall-beside-walker-00`` (a fall and a walker) with only
+       ``TRACK_EN`` written, at the reset ramp spacing of 120,000 cycles and
+       one sample set every 30 cycles
+
+``top-detect-small-enables`` simulates about 31 million cycles and took 7
+minutes 50 seconds on the shared machine.
