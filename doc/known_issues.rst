@@ -27,12 +27,15 @@ other kind is not excused.
        ideal clocks showed about -42 ps at the fast corner on direct
        register-to-register shifts and on macro pins, which layout repairs
        with delay cells. No routed figure exists yet.
-   * - Detection figures on the scenario set (falls alarmed, false alarms per
-       50 non-fall activities)
-     - Not measured
-     - Full-length falls and crossings run through the model
-       (``make model-full-length``, outside ``make test`` for its run time),
-       but the scenario set and its figures are not built.
+   * - False alarms per 50 non-fall activities on the evaluation set
+     - Missed target
+     - ``make detect`` gave 1.6 in the small build and 25.0 in the large
+       build against at most 1, while 33 of 33 falls were alarmed (101 of
+       the 146 scenarios, the rest not finished when this was written).
+       Most false alarms start as a candidate on a walker, or on one of
+       several slots on one body in the large build, whose swing reaches
+       ``FALL_SWING``. The held slot then counts the stillness of the
+       place the walker left or of the person at rest.
    * - Full-length crossing of two occupants
      - Weakness
      - In both builds the tracker loses both walkers again and again with the
