@@ -29,13 +29,12 @@ other kind is not excused.
        with delay cells. No routed figure exists yet.
    * - False alarms per 50 non-fall activities on the evaluation set
      - Missed target
-     - ``make detect`` gave 1.6 in the small build and 25.0 in the large
-       build against at most 1, while 33 of 33 falls were alarmed (101 of
-       the 146 scenarios, the rest not finished when this was written).
-       Most false alarms start as a candidate on a walker, or on one of
-       several slots on one body in the large build, whose swing reaches
-       ``FALL_SWING``. The held slot then counts the stillness of the
-       place the walker left or of the person at rest.
+     - ``make detect`` gave 3.3 in the small build and 23.8 in the large
+       build against at most 1, while 44 of 44 falls were alarmed (all
+       146 scenarios). Most false alarms start as a candidate on a
+       walker, or on one of several slots on one body in the large build,
+       whose swing reaches ``FALL_SWING``. The held slot then counts the
+       stillness of the place the walker left or of the person at rest.
    * - Full-length crossing of two occupants
      - Weakness
      - In both builds the tracker loses both walkers again and again with the

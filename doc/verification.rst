@@ -728,10 +728,9 @@ minutes 50 seconds on the shared machine.
 Figures
 ^^^^^^^
 
-``make detect`` with three processes gave the figures below over 101 of the
-146 scenarios, the rest not finished when this was written. Every register but
-``TRACK_EN`` was at reset. False alarms are counted as alarms, so one scenario
-can add several.
+``make detect`` with three processes (90 minutes on the shared machine) gave
+the figures below over all 146 scenarios. Every register but ``TRACK_EN`` was
+at reset. False alarms are counted as alarms, so one scenario can add several.
 
 .. list-table::
    :header-rows: 1
@@ -740,34 +739,34 @@ can add several.
      - Small build
      - Large build
    * - Fall forward
-     - 5 of 5 alarmed, 0 false alarms
+     - 9 of 9 alarmed, 0 false alarms
      - 6 of 6 alarmed, 0 false alarms
    * - Fall sideways
-     - 5 of 5 alarmed, 0 false alarms
+     - 9 of 9 alarmed, 0 false alarms
      - 6 of 6 alarmed, 0 false alarms
    * - Fall beside walker
-     - 5 of 5 alarmed, 0 false alarms
+     - 8 of 8 alarmed, 0 false alarms
      - 6 of 6 alarmed, 3 false alarms
    * - Walk
-     - 5 runs, 0 false alarms
-     - 6 runs, 4 false alarms
+     - 10 runs, 0 false alarms
+     - 7 runs, 4 false alarms
    * - Sit down
-     - 5 runs, 0 false alarms
-     - 6 runs, 1 false alarm
+     - 10 runs, 0 false alarms
+     - 7 runs, 1 false alarm
    * - Lie on bed
-     - 5 runs, 0 false alarms
-     - 6 runs, 4 false alarms
+     - 10 runs, 2 false alarms
+     - 7 runs, 4 false alarms
    * - Bend to floor
-     - 6 runs, 0 false alarms
-     - 6 runs, 0 false alarms
+     - 10 runs, 1 false alarm
+     - 7 runs, 0 false alarms
    * - Slow slump
-     - 5 runs, 0 false alarms
-     - 6 runs, 5 false alarms
+     - 10 runs, 0 false alarms
+     - 7 runs, 5 false alarms
    * - Crossing
-     - 6 runs, 1 false alarm
-     - 6 runs, 1 false alarm
+     - 10 runs, 1 false alarm
+     - 7 runs, 3 false alarms
 
-In the small build 15 of 15 falls were alarmed, with 1 false alarm in 32
-non-fall activities (1.6 per 50). In the large build 18 of 18 falls were
-alarmed, with 18 false alarms in 36 non-fall activities (25.0 per 50). The
+In the small build 26 of 26 falls were alarmed, with 4 false alarms in 60
+non-fall activities (3.3 per 50). In the large build 18 of 18 falls were
+alarmed, with 20 false alarms in 42 non-fall activities (23.8 per 50). The
 false-alarm target is missed in both builds (``doc/known_issues.rst``).

@@ -49,13 +49,12 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every full column of every top-level test | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
 | RTL line and branch coverage | 99.7% and 99.3% | 97.1% and 96.7% | 90% | `make coverage` |
-| Falls alarmed, evaluation set (see below) | 15 of 15 | 18 of 18 | at least 90% | `make detect` |
-| False alarms per 50 non-fall activities, evaluation set (see below) | 1.6 (1 in 32) | 25.0 (18 in 36) | at most 1 | `make detect` |
+| Falls alarmed, evaluation set (see below) | 26 of 26 | 18 of 18 | at least 90% | `make detect` |
+| False alarms per 50 non-fall activities, evaluation set (see below) | 3.3 (4 in 60) | 23.8 (20 in 42) | at most 1 | `make detect` |
 
-Timing details are in `doc/timing.rst`. The detection figures come from the
-101 of the 146 scenarios of the evaluation set that had finished when they
-were written, with every register but `TRACK_EN` at reset
-(`doc/verification.rst`, Detection figures). The false-alarm target is missed
+Timing details are in `doc/timing.rst`. The detection figures come from all
+146 scenarios of the evaluation set, with every register but `TRACK_EN` at
+reset (`doc/verification.rst`, Detection figures). The false-alarm target is missed
 in both builds. Layout (`make pnr`) is not built yet. `doc/known_issues.rst`
 lists these and every other open item.
 
