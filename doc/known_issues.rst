@@ -27,12 +27,6 @@ other kind is not excused.
        ideal clocks showed about -42 ps at the fast corner on direct
        register-to-register shifts and on macro pins, which layout repairs
        with delay cells. No routed figure exists yet.
-   * - Detection figures on the scenario set (falls alarmed, false alarms per
-       50 non-fall activities)
-     - Not measured
-     - Full-length falls and crossings run through the model
-       (``make model-full-length``, outside ``make test`` for its run time),
-       but the scenario set and its figures are not built.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - Where the cumulative power of a column stays within a few parts in
@@ -73,11 +67,33 @@ other kind is not excused.
        passes to the column engine. Synthesis of the whole build removes
        them, but the RTL of the beamformer, its unit synthesis and the field
        of the slot information still carry them.
-   * - Reset value of ``FLOOR``
+   * - False alarms per 50 non-fall activities on the evaluation set
+     - Missed target
+     - ``make detect`` gave 3.3 in the small build and 23.8 in the large
+       build against at most 1, while 44 of 44 falls were alarmed (all
+       146 scenarios). Most false alarms start as a candidate on a
+       walker, or on one of several slots on one body in the large build,
+       whose swing reaches ``FALL_SWING``. The held slot then counts the
+       stillness of the place the walker left or of the person at rest. One
+       attempt has been made. The reset values were frozen from a tuning run
+       on the tracker before its present detection rules, and the second
+       tuning run on the present rules was not completed.
+   * - Scenarios of the evaluation set on the RTL
+       (``test-top-detect-small-fall``, ``test-top-detect-small-sit``,
+       ``test-top-detect-small-enables``, ``test-top-detect-large-fall``,
+       ``test-top-detect-large-bend``)
+     - Failing test
+     - The model holds the new reset values of ``CLUTTER``, ``TRACK``,
+       ``GATE``, ``FLOOR``, ``MOTION``, ``STILL`` and ``FALL`` and the
+       smallest-of CFAR tracker, and the RTL of this tree holds neither, so
+       records differ from the first tracked hop.
+   * - Stillness of an empty place
      - Weakness
-     - At its reset value (0x5000) the floor lies below the noise-only
-       columns of the plant, so a sitting person's noise enters the swing
-       history unless software raises ``FLOOR``. The tests set it.
+     - STILL_CHECK counts every hop whose energy is below ``STILL_ENTER``,
+       and noise alone is below it. A slot that becomes a candidate while a
+       walker passes is held in place, so when the walker leaves it counts
+       stillness and raises an alarm after ``STILL_HOPS``. The tuning runs
+       showed this on fast walks in the large build.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The

@@ -51,10 +51,14 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
 | RTL line and branch coverage | 99.8% and 99.3% | 97.4% and 96.9% | 90% | `make coverage` (three overrun and spacing cases left out) |
+| Falls alarmed, evaluation set (see below) | 26 of 26 | 18 of 18 | at least 90% | `make detect` |
+| False alarms per 50 non-fall activities, evaluation set (see below) | 3.3 (4 in 60) | 23.8 (20 in 42) | at most 1 | `make detect` |
 
-Timing details are in `doc/timing.rst`. Layout (`make pnr`) and the detection
-figures on a scenario set are not built yet; `doc/known_issues.rst` lists
-these and every other open item.
+Timing details are in `doc/timing.rst`. The detection figures come from all
+146 scenarios of the evaluation set, with every register but `TRACK_EN` at
+reset (`doc/verification.rst`, Detection figures). The false-alarm target is missed
+in both builds. Layout (`make pnr`) is not built yet. `doc/known_issues.rst`
+lists these and every other open item.
 
 ## Documents
 
