@@ -36,15 +36,15 @@ other kind is not excused.
        (``large_trk_cross_unequal`` hop 9, 10 against 3; ``small_fall_entering``
        hop 5, 46 against 44) when the accuracy check's feature comparison
        was tried on them.
-   * - Crossing of unequal occupants (``test-top-large-trk-cross-unequal``)
+   * - Envelope of a full column in the small crossing
+       (``test-top-trk-small-cross``)
      - Failing test
-     - The RTL matches the model, and the specification decides. While the
-       walkers share a range peak, the weaker walker's own bin lies within
-       ``PEAK`` (3) bins of the stronger one's peak, and its angle at that
-       peak stays below ``SECOND`` (4) sixteenths of the stronger one's, so
-       it has no detection for four tracker runs and its slot dies (hop 19).
-       The reset ``PEAK`` and ``SECOND`` are starting values that the
-       scenario set may move.
+     - The RTL matches the model bit for bit. With the reset values of the
+       detection operating point, the column of hop 21, slot 0 gives a 90%
+       envelope of -14 bins against -16 from float64, where the target is one
+       bin. The cause has not been analysed yet. The envelope weakness of a
+       flat cumulative spectrum (above) is the likely one, and this is the
+       first full column on which it has been seen.
    * - Fading held slot (``test-top-large-held-fade``)
      - Failing test
      - The RTL matches the model. The case's check that CFAR finds no peak in
@@ -78,15 +78,6 @@ other kind is not excused.
        attempt has been made. The reset values were frozen from a tuning run
        on the tracker before its present detection rules, and the second
        tuning run on the present rules was not completed.
-   * - Scenarios of the evaluation set on the RTL
-       (``test-top-detect-small-fall``, ``test-top-detect-small-sit``,
-       ``test-top-detect-small-enables``, ``test-top-detect-large-fall``,
-       ``test-top-detect-large-bend``)
-     - Failing test
-     - The model holds the new reset values of ``CLUTTER``, ``TRACK``,
-       ``GATE``, ``FLOOR``, ``MOTION``, ``STILL`` and ``FALL`` and the
-       smallest-of CFAR tracker, and the RTL of this tree holds neither, so
-       records differ from the first tracked hop.
    * - Stillness of an empty place
      - Weakness
      - STILL_CHECK counts every hop whose energy is below ``STILL_ENTER``,
