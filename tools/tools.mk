@@ -15,6 +15,7 @@ ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
 SYNTH          ?= gatesyn
 PNR_EXE        ?= /usr/local/bin/laypnr
 EQCHECK        ?= eqcheck
+SYNTH_THREADS  ?= 3
 
 # Check that every tool named here is installed
 TOOLS_REQUIRED := poppy gatesyn
@@ -35,14 +36,14 @@ SYNTH_MACRO_LIBS = $(wildcard $(ASAP7_LIBS)/fakeram*.lib $(ASAP7_LIBS)/fakeregfi
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
-	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$*.f $(BUILD_DIR)/synth/$* $(shell nproc) \
+	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$*.f $(BUILD_DIR)/synth/$* $(SYNTH_THREADS) \
 	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
 	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$*/synth.log | head -n 20
 
 # Synthesis of one unit of a build: make synth-unit UNIT=brk_ingest BUILD=small
 synth-unit:
 	@mkdir -p $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)
-	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$(BUILD).f $(BUILD_DIR)/synth/$(BUILD)-$(UNIT) $(shell nproc) $(UNIT) \
+	SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH) tools/synth.tcl rtl/brk_$(BUILD).f $(BUILD_DIR)/synth/$(BUILD)-$(UNIT) $(SYNTH_THREADS) $(UNIT) \
 	  > $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log; exit 1; }
 	@grep -iE "worst|slack|area|macro" $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/synth.log | head -n 20
 
@@ -59,4 +60,7 @@ synth-units:
 
 # Gate-level simulation
 include tools/gls.mk
+
+# Layout and equivalence
+include tools/pnr.mk
 
