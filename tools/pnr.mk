@@ -1,45 +1,76 @@
 # Layout of the units under OpenROAD-flow-scripts
 #
-# make pnr-unit UNIT=brk_regs BUILD=small lays out one unit from its own
-# synthesis run, then proves the routed netlist equal to the RTL.
+# make pnr-unit UNIT=brk_regs BUILD=small synthesizes one unit, lays it out,
+# whole or in the pieces that pnr/pieces.mk lists, and proves the routed
+# netlist equal to the RTL.
+
+include pnr/pieces.mk
 
 PNR_UNITS  ?= brk_ingest brk_rfft brk_clutter brk_track brk_bf brk_stft brk_feat brk_event brk_regs
 PNR_CORES  ?= 3
 PNR_JOBS   ?= 2
+PNR_ROOT    = $(abspath $(BUILD_DIR))/pnr
 PNR_SDC     = $(abspath syn/constraints.sdc)
 PNR_CONFIG  = $(abspath pnr/config.mk)
-PNR_WORK    = $(abspath $(BUILD_DIR))/pnr/$(BUILD)-$(UNIT)
-PNR_RESULTS = $(PNR_WORK)/results/asap7/$(BUILD)_$(UNIT)/base
-PNR_NETLIST = $(abspath $(BUILD_DIR))/synth/$(BUILD)-$(UNIT)/$(UNIT).v
-PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-                WORK_HOME=$(PNR_WORK) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-                PNR_UNIT=$(UNIT) PNR_BUILD=$(BUILD) PNR_NETLIST=$(PNR_NETLIST) PNR_SDC=$(PNR_SDC)
+PNR_SPLIT   = $(PNR_SPLIT_$(UNIT))
+PNR_SYNTH   = $(abspath $(BUILD_DIR))/synth/$(BUILD)-$(UNIT)
+PNR_PIECES  = $(if $(PNR_SPLIT),$(UNIT)_rest $(PNR_SPLIT),$(UNIT))
+PNR_EQUIV   = $(PNR_ROOT)/equiv/$(BUILD)-$(UNIT)
+pnr_folder  = $(BUILD)-$(UNIT)$(if $(PNR_SPLIT),-$(1))
 
-.PHONY: pnr pnr-unit pnr-report
+# Layout folders of every unit, BUILD-UNIT or BUILD-UNIT-PIECE
+pnr_layouts = $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(if $(PNR_SPLIT_$(unit)),\
+                $(foreach piece,$(unit)_rest $(PNR_SPLIT_$(unit)),$(build)-$(unit)-$(piece)),$(build)-$(unit))))
 
-# Every unit of both builds, two layouts at a time, then the table
+.PHONY: pnr pnr-unit pnr-piece pnr-report
+
+# Every unit of both builds, two units at a time, then the table
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for build in $(BUILDS); do for unit in $(PNR_UNITS); do echo "$$build $$unit"; done; done | \
-	  xargs -P $(PNR_JOBS) -L 1 sh -c '$(MAKE) --no-print-directory pnr-unit BUILD=$$0 UNIT=$$1 > /dev/null 2>&1; \
-	    echo "   $$0 $$1 finished with exit $$?"'
+	  xargs -P $(PNR_JOBS) -L 1 sh -c 'mkdir -p $(PNR_ROOT); \
+	    $(MAKE) --no-print-directory pnr-unit BUILD=$$0 UNIT=$$1 > $(PNR_ROOT)/$$0-$$1.log 2>&1; \
+	    echo "   $$0 $$1 finished with exit $$?, log $(PNR_ROOT)/$$0-$$1.log"'
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-unit:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(UNIT)" -a -n "$(BUILD)" || { echo "give UNIT and BUILD"; exit 1; }
-	@echo "== pnr $(BUILD) $(UNIT): synthesis"
-	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) BUILD=$(BUILD)
-	@rm -rf $(PNR_WORK)
-	@mkdir -p $(PNR_RESULTS) $(PNR_WORK)/logs
-	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@echo "== pnr $(BUILD) $(UNIT): synthesis$(if $(PNR_SPLIT), keeping $(PNR_SPLIT))"
+	SYNTH_KEEP="$(PNR_SPLIT)" $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) BUILD=$(BUILD)
+	rm -rf $(PNR_SYNTH)/pieces $(PNR_EQUIV)
+	mkdir -p $(PNR_SYNTH)/pieces
+ifneq ($(PNR_SPLIT),)
+	python3 pnr/split_netlist.py $(PNR_SYNTH)/$(UNIT).v $(UNIT) $(PNR_SYNTH)/pieces $(PNR_SPLIT)
+else
+	cp $(PNR_SYNTH)/$(UNIT).v $(PNR_SYNTH)/pieces/$(UNIT).v
+endif
+	@status=0; for piece in $(PNR_PIECES); do \
+	  folder=$(BUILD)-$(UNIT)$(if $(PNR_SPLIT),-$$piece); \
+	  $(MAKE) --no-print-directory pnr-piece BUILD=$(BUILD) PIECE=$$piece LAYOUT=$$folder \
+	    NETLIST=$(PNR_SYNTH)/pieces/$$piece.v || status=1; \
+	done; \
+	cat $(foreach piece,$(PNR_PIECES),$(PNR_ROOT)/$(call pnr_folder,$(piece))/results/asap7/$(subst -,_,$(call pnr_folder,$(piece)))/base/6_final.v) \
+	  $(if $(PNR_SPLIT),$(PNR_SYNTH)/pieces/$(UNIT)_pieces.v) > $(PNR_SYNTH)/pieces/routed.v || status=1; \
+	sh tools/pnr_equiv.sh rtl/brk_$(BUILD).f $(UNIT) $(PNR_SYNTH)/pieces/routed.v $(PNR_SYNTH)/stages $(PNR_EQUIV) || status=1; \
+	exit $$status
+
+# One layout from a netlist of cells and macros
+PNR_WORK    = $(PNR_ROOT)/$(LAYOUT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(subst -,_,$(LAYOUT))/base
+pnr-piece:
+	@echo "== pnr $(BUILD) $(PIECE): layout in $(PNR_WORK)"
+	rm -rf $(PNR_WORK)
+	mkdir -p $(PNR_RESULTS) $(PNR_WORK)/logs
+	cp $(NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	@echo "== pnr $(BUILD) $(UNIT): layout in $(PNR_WORK)"
-	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish > $(PNR_WORK)/logs/flow.log 2>&1 \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(PNR_WORK) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  PNR_DESIGN=$(PIECE) PNR_LAYOUT=$(LAYOUT) PNR_NETLIST=$(abspath $(NETLIST)) PNR_SDC=$(PNR_SDC) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+	  finish > $(PNR_WORK)/logs/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_WORK)/logs/flow.log; exit 1; }
-	@cat $(PNR_WORK)/reports/asap7/$(BUILD)_$(UNIT)/base/6_checks.rpt
-	sh tools/pnr_equiv.sh rtl/brk_$(BUILD).f $(UNIT) $(PNR_RESULTS)/6_final.v \
-	  $(BUILD_DIR)/synth/$(BUILD)-$(UNIT)/stages $(PNR_WORK)/equiv
+	@cat $(PNR_WORK)/reports/asap7/$(subst -,_,$(LAYOUT))/base/6_checks.rpt
 
 pnr-report:
-	python3 pnr/layout_table.py $(BUILD_DIR)/pnr $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(build)-$(unit)))
+	python3 pnr/layout_table.py $(PNR_ROOT) $(pnr_layouts)

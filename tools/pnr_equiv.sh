@@ -15,7 +15,7 @@ cells="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVBUF_R
   $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
 
-# Write the reference, macros left as boxes
+# Write the reference, macros left as boxes that the macro Liberty files define
 rm -rf "$work"
 mkdir -p "$work/in"
 echo "== equivalence $unit: reference from $file_list"
@@ -24,16 +24,17 @@ gatesyn ref --top "$unit" $(for box in $boxes; do printf -- '--blackbox %s ' "$b
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$file_list" -f syn/models/macros.f -D BRK_MACROS > "$work/ref.log" 2>&1 \
   || { cat "$work/ref.log"; exit 1; }
 cp "$netlist" "$work/in/net.v"
+macro_libs=$(for box in $boxes; do printf '%s ' "$libs/$box.lib"; done)
 
 # Compare from reset, registers matched freely
 {
   echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "  - 'in/ref.v'"
+  echo "  - 'in/net.v'"
   echo "verilog_design1_top: '$unit'"
   echo "verilog_design2_top: '$unit'"
   printf "liberty_files: ["
-  printf "'%s', " $cells | sed 's/, $//'
+  printf "'%s', " $macro_libs $cells | sed 's/, $//'
   echo "]"
   echo "mode: reset"
   echo "reset: {rst_n: 0}"

@@ -5,7 +5,8 @@
 # balanced goal gives back every picosecond its layout estimate spares for
 # area, which leaves the plain timing report negative. The Liberty files come from the
 # environment variable SYNTH_LIBS (cells first, macros last, because the first
-# library sets the time unit).
+# library sets the time unit). SYNTH_KEEP names submodules that keep their
+# ports, for a unit that is laid out in pieces.
 
 set file_list  [lindex $argv 0]
 set out_dir    [lindex $argv 1]
@@ -38,6 +39,9 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 set_design_rules -same_polarity
 read_rtl -top $top -define BRK_MACROS {*}$includes {*}$parameters {*}$sources
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 link_design $top
 read_sdc syn/constraints.sdc
 
