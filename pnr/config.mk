@@ -1,10 +1,10 @@
 # Bracken-RSP unit layout, ASAP7
 
-# Unit, build and netlist come from the make target
+# Design, layout folder and netlist come from the make target
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export PLATFORM            = asap7
-export DESIGN_NAME         = $(PNR_UNIT)
-export DESIGN_NICKNAME     = $(PNR_BUILD)_$(PNR_UNIT)
+export DESIGN_NAME         = $(PNR_DESIGN)
+export DESIGN_NICKNAME     = $(subst -,_,$(PNR_LAYOUT))
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
@@ -23,7 +23,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
-ifeq ($(PNR_UNIT),brk_clutter)
+ifeq ($(PNR_DESIGN),brk_clutter)
 # Leave room for the background and channel-vector macros in columns
 export CORE_UTILIZATION = 30
 endif

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Layout results table
 
-Reads the reports of each layout folder (build/pnr/BUILD-UNIT) and prints one
-row per layout. Exits 1 when a report or a line of it is missing or does not
+Reads the reports of each layout folder (build/pnr/BUILD-UNIT, or
+BUILD-UNIT-PIECE for a unit laid out in pieces) and prints one row per layout,
+with the equivalence result of its unit. Exits 1 when a report or a line of it is missing or does not
 parse, or when a layout misses a check.
 """
 
@@ -51,9 +52,9 @@ def read_route_violations(log):
     return int(counts[-1])
 
 
-def read_equivalence(folder):
-    """Exit status of the equivalence run, 0 only when proved."""
-    status = folder / "equiv" / "status"
+def read_equivalence(root, name):
+    """Exit status of the unit's equivalence run, 0 only when proved."""
+    status = root / "equiv" / "-".join(name.split("-")[:2]) / "status"
     if not status.is_file():
         raise ReportError(f"missing {status}")
     match = re.fullmatch(r"exit (\d+)\s*", status.read_text())
@@ -78,7 +79,7 @@ def main():
         try:
             checks = read_checks(folder / "reports" / "asap7" / nickname / "base" / "6_checks.rpt")
             violations = read_route_violations(folder / "logs" / "asap7" / nickname / "base" / "5_2_route.log")
-            equivalence = read_equivalence(folder)
+            equivalence = read_equivalence(root, name)
         except ReportError as error:
             failures.append(f"{name}: {error}")
             rows.append([name] + ["-"] * (len(header) - 1))

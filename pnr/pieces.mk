@@ -1,0 +1,8 @@
+# Units laid out in pieces
+#
+# A unit past 40,000 cells is laid out as its listed submodules and the rest
+# of the unit, each piece from the same configuration and constraints.
+
+PNR_SPLIT_brk_track = brk_track_angle brk_track_cfar
+PNR_SPLIT_brk_rfft  = brk_fft_sdf
+PNR_SPLIT_brk_stft  = brk_fft_sdf
