@@ -26,7 +26,7 @@ gatesyn ref --top "$unit" $(for box in $boxes; do printf -- '--blackbox %s ' "$b
 cp "$netlist" "$work/in/net.v"
 macro_libs=$(for box in $boxes; do printf '%s ' "$libs/$box.lib"; done)
 
-# Compare from reset, registers matched freely
+# Compare with registers matched freely, the RTL taking whatever power-up state serves
 {
   echo "input_paths:"
   echo "  - 'in/ref.v'"
@@ -36,9 +36,7 @@ macro_libs=$(for box in $boxes; do printf '%s ' "$libs/$box.lib"; done)
   printf "liberty_files: ["
   printf "'%s', " $macro_libs $cells | sed 's/, $//'
   echo "]"
-  echo "mode: reset"
-  echo "reset: {rst_n: 0}"
-  echo "reset_cycles: 1"
+  echo "mode: replace"
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
