@@ -36,6 +36,8 @@ pnr:
 pnr-unit:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(UNIT)" -a -n "$(BUILD)" || { echo "give UNIT and BUILD"; exit 1; }
+	@for tool in $(SYNTH) $(PNR_EXE) $(EQCHECK) klayout; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	@echo "== pnr $(BUILD) $(UNIT): synthesis$(if $(PNR_SPLIT), keeping $(PNR_SPLIT))"
 	SYNTH_KEEP="$(PNR_SPLIT)" $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) BUILD=$(BUILD)
 	rm -rf $(PNR_SYNTH)/pieces $(PNR_EQUIV)
