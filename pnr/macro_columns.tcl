@@ -46,7 +46,8 @@ if {[llength $macros] > 0} {
   }
   puts "macro columns: [llength $macros] macros in $columns columns of up to $rows, channels of [format %.1f $channel] um"
 
-  # Fill each column from the bottom, left column pins left, right column pins right
+  # Fill each column from the bottom, left column pins left, right column pins
+  # right. A macro may overlap one still at its first place until that one moves.
   set index 0
   foreach entry $macros {
     set column [expr {$index / $rows}]
@@ -59,7 +60,9 @@ if {[llength $macros] > 0} {
       set orient MY
     }
     set y [expr {$core_ly + $halo_y + $row * $row_pitch}]
-    place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation $orient
+    [lindex $entry 1] setPlacementStatus PLACED
+    place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation $orient -allow_overlap
+    [lindex $entry 1] setPlacementStatus LOCKED
     incr index
   }
 }
