@@ -32,9 +32,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # Repair to a margin, because hold at the fast corner is repaired on estimated
-# wires and then timed on extracted ones
+# wires and clock skew and then timed on extracted ones. A hold margin of 15 ps
+# left brk_ingest 5 ps short after routing.
 export SETUP_SLACK_MARGIN = 10
-export HOLD_SLACK_MARGIN  = 15
+export HOLD_SLACK_MARGIN  = 30
 
 # Per-corner timing, cells and wiring after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)final_checks.tcl
