@@ -1,7 +1,7 @@
 Bracken-RSP gate-level simulation
 =================================
 
-The synthesized netlist of the small build runs one top-level test in the
+The synthesized netlist of each build runs one top-level test in the
 simulator, with the ASAP7 cell models and the macro models in
 ``syn/models/``. Every register and every macro word starts unknown (X), and
 no random start state is applied. A control register that reset leaves
@@ -11,11 +11,11 @@ unknown therefore shows up as X at the ports.
 Running it
 ----------
 
-Run ``make gls-small``. The target synthesizes the small build first when
-``build/synth/small/brk_rsp.v`` is older than any RTL source, the file list,
-the synthesis script or the constraints, and reuses it otherwise. It then
-builds the case with the plant and the model, runs the netlist and ends with
-``PASS gls-small`` or ``FAIL gls-small``.
+Run ``make gls-small`` or ``make gls-large``. The target synthesizes the
+build first when ``build/synth/<build>/brk_rsp.v`` is older than any RTL
+source, the file list, the synthesis script or the constraints, and reuses it
+otherwise. It then builds the case with the plant and the model, runs the
+netlist and ends with ``PASS gls-<build>`` or ``FAIL gls-<build>``.
 
 .. list-table::
    :header-rows: 1
@@ -24,13 +24,13 @@ builds the case with the plant and the model, runs the netlist and ends with
      - Default
      - Meaning
    * - ``GLS_CASE``
-     - ``small_reset``
-     - Scenario in ``dv/tests/cases/`` for the small build
+     - ``small_reset`` (small), ``large_pair_gap`` (large)
+     - Scenario in ``dv/tests/cases/``
    * - ``SEED``
      - 1
      - Simulator seed (idle ADC lanes and random sink readiness)
 
-The run folder is ``build/gls/small/``. It holds the netlist copy, the case
+The run folder is ``build/gls/<build>/``. It holds the netlist copy, the case
 folder with its expected and actual files, and the simulation log
 ``sim.log``. You need ``FLOW_HOME`` set to the flow installation that holds
 the ASAP7 platform, because the cell models are read from there. A missing
@@ -89,9 +89,11 @@ Results
 -------
 
 The RTL changed between the runs, so each row names the netlist it ran on by
-its size. Every netlist had 2 ``fakeram_256x64`` and 26
+its size. Every netlist of the small build had 2 ``fakeram_256x64`` and 26
 ``fakeregfile_128x64`` macros, and the netlist of 183,413 cells also has the
-``fakeregfile_64x64`` of the record FIFO. Run times are for the simulation alone on a
+``fakeregfile_64x64`` of the record FIFO. The netlist of the large build had
+4 ``fakeram_256x64``, 82 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``
+macros. Run times are for the simulation alone on a
 shared eight-core machine, and they vary with its load. Synthesis, when it is
 needed, adds about a minute.
 
@@ -124,9 +126,15 @@ needed, adds about a minute.
        0x9), decision latency of 4 hops
      - PASS
      - 168 s
+   * - ``large_pair_gap`` (default of the large build)
+     - 239,636 and 57,055
+     - 24 records, 6 columns, status, decision latency of 3 hops (5,120
+       cycles)
+     - PASS
+     - 862 s
 
 In every run the seven control outputs were known from the first reset edge
 on and never unknown in a cycle out of reset (114,364 cycles for
 ``small_reset`` across both of its resets, 114,384 in the run on 183,413
-cells, and 157,005 for ``small_faults``). The ``ID`` read in the first cycle after the mid-run reset
+cells, 157,005 for ``small_faults`` and 293,802 for ``large_pair_gap``). The ``ID`` read in the first cycle after the mid-run reset
 of ``small_reset`` returned the ID value on the netlist.
