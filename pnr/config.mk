@@ -42,3 +42,7 @@ export POST_FINAL_REPORT_TCL = $(PNR_DIR)final_checks.tcl
 
 # Macro placement
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_columns.tcl
+
+# Hold repair without the default buffer limit
+export PRE_CTS_TCL          = $(PNR_DIR)hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)hold_buffers.tcl
