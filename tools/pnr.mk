@@ -2,7 +2,8 @@
 #
 # make pnr-unit UNIT=brk_regs BUILD=small synthesizes one unit, lays it out,
 # whole or in the pieces that pnr/pieces.mk lists, and proves the routed
-# netlist equal to the RTL.
+# netlist equal to the RTL. PNR_REDO=PIECE lays out only that piece again and
+# takes the others from their last layout.
 
 include pnr/pieces.mk
 
@@ -15,6 +16,7 @@ PNR_CONFIG  = $(abspath pnr/config.mk)
 PNR_SPLIT   = $(PNR_SPLIT_$(UNIT))
 PNR_SYNTH   = $(abspath $(BUILD_DIR))/synth/$(BUILD)-$(UNIT)
 PNR_PIECES  = $(if $(PNR_SPLIT),$(UNIT)_rest $(PNR_SPLIT),$(UNIT))
+PNR_REDO   ?= $(PNR_PIECES)
 PNR_EQUIV   = $(PNR_ROOT)/equiv/$(BUILD)-$(UNIT)
 pnr_folder  = $(BUILD)-$(UNIT)$(if $(PNR_SPLIT),-$(1))
 
@@ -47,7 +49,7 @@ ifneq ($(PNR_SPLIT),)
 else
 	cp $(PNR_SYNTH)/$(UNIT).v $(PNR_SYNTH)/pieces/$(UNIT).v
 endif
-	@status=0; for piece in $(PNR_PIECES); do \
+	@status=0; for piece in $(PNR_REDO); do \
 	  folder=$(BUILD)-$(UNIT)$(if $(PNR_SPLIT),-$$piece); \
 	  $(MAKE) --no-print-directory pnr-piece BUILD=$(BUILD) PIECE=$$piece LAYOUT=$$folder \
 	    NETLIST=$(PNR_SYNTH)/pieces/$$piece.v || status=1; \
