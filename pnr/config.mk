@@ -27,6 +27,10 @@ ifeq ($(PNR_DESIGN),brk_clutter)
 # Leave room for the background and channel-vector macros in columns
 export CORE_UTILIZATION = 30
 endif
+ifeq ($(PNR_DESIGN),brk_rfft_rest)
+# Leave room for the separation buffer macros beside little logic
+export CORE_UTILIZATION = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
