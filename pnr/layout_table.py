@@ -79,24 +79,28 @@ def main():
         try:
             checks = read_checks(folder / "reports" / "asap7" / nickname / "base" / "6_checks.rpt")
             violations = read_route_violations(folder / "logs" / "asap7" / nickname / "base" / "5_2_route.log")
-            equivalence = read_equivalence(root, name)
         except ReportError as error:
             failures.append(f"{name}: {error}")
             rows.append([name] + ["-"] * (len(header) - 1))
             continue
+        try:
+            equivalence = read_equivalence(root, name)
+        except ReportError as error:
+            failures.append(f"{name}: {error}")
+            equivalence = None
         slacks = [checks[key] for key in SLACK_KEYS]
         rows.append([name, f"{int(checks['cells']):,}", f"{int(checks['macros'])}",
                      f"{checks['area']:,.0f}", f"{checks['utilization']:.1f}"]
                     + [f"{slack:+.1f}" for slack in slacks]
                     + [str(violations), str(int(checks["unrouted_nets"])),
-                       "proved" if equivalence == 0 else f"exit {equivalence}"])
+                       {0: "proved", None: "missing"}.get(equivalence, f"exit {equivalence}")])
         if min(slacks) < 0:
             failures.append(f"{name}: negative slack")
         if violations:
             failures.append(f"{name}: {violations} router DRC violations")
         if checks["unrouted_nets"]:
             failures.append(f"{name}: {int(checks['unrouted_nets'])} unrouted nets")
-        if equivalence:
+        if equivalence not in (0, None):
             failures.append(f"{name}: equivalence not proved (exit {equivalence})")
 
     widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
