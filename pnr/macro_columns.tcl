@@ -37,18 +37,9 @@ if {[llength $macros] > 0} {
   set columns [expr {([llength $macros] + $rows - 1) / $rows}]
   set pairs [expr {($columns + 1) / 2}]
 
-  # Keep each pin edge midway between two M5 straps of the platform's power
-  # grid (pitch 5.4 um from 0.3 um). A strap within a micron of the pin edge
-  # blocks the vias that the pins escape through, and the router ends with
-  # shorts on M4 there.
-  set strap_pitch 5.4
-  set pin_edge_offset [expr {0.3 + $strap_pitch / 2}]
-  set back_gap [expr {ceil((2 * $width + 2 * $halo_x) / $strap_pitch) * $strap_pitch - 2 * $width}]
-  set pair_width [expr {2 * $width + $back_gap}]
-
-  # Share the width left over as channels, at most 20 um each, keeping room
-  # for the shift to the strap grid
-  set channel [expr {min(20.0, ($core_w - $strap_pitch - $pairs * $pair_width) / ($pairs + 1))}]
+  # Share the width left over as channels, at most 20 um each
+  set pair_width [expr {2 * $width + 2 * $halo_x}]
+  set channel [expr {min(20.0, ($core_w - $pairs * $pair_width) / ($pairs + 1))}]
   set channel_least [expr {2 * $halo_x + 4.0}]
   if {$channel < $channel_least} {
     error "macro columns: $columns columns of [llength $macros] macros leave channels of $channel um in a $core_w um core, less than $channel_least um"
@@ -63,16 +54,12 @@ if {[llength $macros] > 0} {
     set row [expr {$index % $rows}]
     set pair [expr {$column / 2}]
     set x [expr {$core_lx + $channel + $pair * ($pair_width + $channel)}]
-    set x [expr {$pin_edge_offset + round(($x - $pin_edge_offset) / $strap_pitch) * $strap_pitch}]
     set orient R0
     if {$column % 2} {
-      set x [expr {$x + $width + $back_gap}]
+      set x [expr {$x + $width + 2 * $halo_x}]
       set orient MY
     }
     set y [expr {$core_ly + $halo_y + $row * $row_pitch}]
-    if {$x < $core_lx || $x + $width > $core_lx + $core_w} {
-      error "macro columns: [lindex $entry 0] at x $x um falls outside the core"
-    }
     [lindex $entry 1] setPlacementStatus PLACED
     place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation $orient -allow_overlap
     [lindex $entry 1] setPlacementStatus LOCKED
