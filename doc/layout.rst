@@ -1,0 +1,341 @@
+Layout
+======
+
+Each build of ``brk_rsp`` is well past 40,000 cells, so it is laid out unit by
+unit. Every unit is synthesized on its own (``make synth-unit``) and placed
+and routed on ASAP7 under the stock OpenROAD-flow-scripts from the one
+configuration ``pnr/config.mk`` and the one set of constraints
+``syn/constraints.sdc`` that synthesis uses. The routed netlist of every unit
+is then proved equal to the unit's RTL. ``tools/README.rst`` names the tools
+behind each step.
+
+A unit that is itself past 40,000 cells is laid out in pieces along its own
+submodules, as ``pnr/pieces.mk`` lists:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pieces
+   * - ``brk_track``
+     - ``brk_track_angle``, ``brk_track_cfar`` and the rest of the unit
+   * - ``brk_rfft``
+     - ``brk_fft_sdf`` and the rest of the unit
+   * - ``brk_stft``
+     - ``brk_fft_sdf`` and the rest of the unit
+
+Synthesis keeps the ports of the listed submodules, and
+``pnr/split_netlist.py`` cuts their instances out of the unit's netlist. The
+rest of the unit (``<unit>_rest``) gets a port for every pin of each instance
+it lost, behind a buffer or a tie cell, so that every piece is a netlist of
+cells and macros. Each piece is timed against the same port budgets as a whole
+unit.
+
+
+Running it
+----------
+
+Run ``make pnr``. It lays out every unit of both builds, two units at a time,
+and ends with the table of ``make pnr-report``. One unit is laid out with
+``make pnr-unit UNIT=brk_feat BUILD=small``. ``make pnr`` is not part of
+``.ci/run``. You need ``FLOW_HOME`` set to the OpenROAD-flow-scripts
+installation that holds the ASAP7 platform.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``PNR_UNITS``
+     - all nine units
+     - Units that ``make pnr`` lays out
+   * - ``PNR_JOBS``
+     - 2
+     - Units laid out at the same time
+   * - ``PNR_CORES``
+     - 3
+     - Cores given to each layout
+   * - ``PNR_REDO``
+     - every piece of the unit
+     - Pieces that ``make pnr-unit`` lays out again, the others being taken
+       from their last layout
+
+Every layout runs in its own folder, ``build/pnr/<build>-<unit>`` or
+``build/pnr/<build>-<unit>-<piece>``, with the flow's ``logs``, ``reports``
+and ``results`` below it. ``build/pnr/<build>-<unit>.log`` holds the output of
+``make pnr`` for one unit, and ``build/pnr/equiv/<build>-<unit>`` the
+equivalence run.
+
+``make pnr-report`` runs ``pnr/layout_table.py``, which reads each layout's
+checks and the router's log and prints one row per layout. It fails when a
+report, a line of it or a figure is missing or does not parse, and when a
+layout has negative slack, a router violation, an unrouted net or an
+equivalence run that did not end in a proof.
+
+
+Floorplan and settings
+----------------------
+
+The settings are those of the ASAP7 platform with these changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, then ``WC BC``
+     - The slow corner (0.63 V, 100 C) builds the layout, and both the slow
+       and the fast corner (0.77 V, 25 C) are timed and repaired
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - The macros in the unit's netlist
+     - Only the SRAM macros that the RAM wrappers picked are read
+   * - ``CORE_UTILIZATION``
+     - 45 %, 30 % for ``brk_clutter`` and 20 % for ``brk_rfft_rest``
+     - These two hold many macros beside little logic, and the macro columns
+       need the room
+   * - ``MACRO_PLACE_HALO``
+     - 2 um
+     -
+   * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+     - 10 ps, 30 ps
+     - Repair is done on estimated wires and clock skew and the final timing
+       on extracted ones. With a hold margin of 15 ps, ``brk_ingest`` ended
+       5 ps short at the fast corner.
+   * - Hold buffers (``pnr/hold_buffers.tcl``, before clock tree and global
+       route repair)
+     - Up to the unit's cell count
+     - The clock uncertainty of 40 ps applies to hold as well, so every direct
+       register-to-register path needs a delay cell at the fast corner. The
+       flow's limit of a fifth of the cells stopped hold repair of
+       ``brk_event`` with 7 ps still missing.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The PDK's SRAM macros have no layout
+
+``pnr/macro_columns.tcl`` runs after macro placement and moves the macros into
+pairs of columns, backs together, so that the pin edge of every macro faces a
+routing channel of up to 20 um. The register files have 212 pins on one edge.
+Where the macro placer put that edge across a 2 um halo from another macro,
+the router ended with a few hundred shorts and spacing faults there. The
+columns clear most of these faults but not all of them, as the results of
+``brk_clutter`` show. Shifting every pin edge to the middle between two M5
+power straps was tried on ``brk_clutter`` and tripled its faults, so the
+columns are not aligned to the straps.
+
+``pnr/final_checks.tcl`` runs after the flow's final report, on the extracted
+parasitics, and writes ``6_checks.rpt``: the worst setup and hold slack at
+each corner, the cells (without fill, tap and decap cells), the macros, the
+cell area, the core area and utilization, and the signal nets with two or
+more pins that have no wire.
+
+The constraints have no timing exception. Every port but ``clk`` has an input
+or output delay of 400 ps for setup and 20 ps for hold against the 1,666 ps
+clock, with 40 ps of clock uncertainty.
+
+
+Equivalence
+-----------
+
+The routed netlist of each unit (the pieces joined again under the unit's
+name by ``<unit>_pieces.v``) is proved equal to the unit's RTL, read with the
+macro branch of the RAM wrappers. The macros are compared at their pins. The
+proof lets registers be merged, copied or removed as synthesis does, and
+takes the RTL to power up in whatever state serves, so it says nothing about
+registers without a reset. A run that ends in no answer, a time-out or a
+refused input fails.
+
+
+Results
+-------
+
+The figures below were taken with ``make pnr-unit`` for each unit and printed
+by ``make pnr-report``, on the RTL of commit ``ba56e9d``. ``brk_feat``,
+``brk_clutter``, ``brk_stft`` and the ``brk_fft_sdf`` piece of ``brk_rfft``
+were laid out on commit ``030963f``, whose RTL of these units is
+the same. The settings changed while the runs were made: ``brk_feat``, both
+pieces of ``brk_stft`` and the ``brk_fft_sdf`` piece of ``brk_rfft`` were laid
+out before the hold buffer limit was raised, and ``brk_feat`` also with a hold
+margin of 15 ps. Slack is in ps. DRC is the router's count of violations left.
+The run times were 4 to 15 minutes a unit on a shared eight-core machine.
+
+Small build
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util. (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - ``brk_ingest``
+     - 16,839
+     - 2
+     - 3,321
+     - 55.5
+     - +62.8
+     - +93.0
+     - +469.2
+     - +21.0
+     - 0
+     - 0
+     - proved
+   * - ``brk_rfft: brk_rfft_rest``
+     - 3,155
+     - 4
+     - 1,470
+     - 22.2
+     - +182.6
+     - +63.3
+     - +769.8
+     - +27.9
+     - 0
+     - 0
+     - proved
+   * - ``brk_rfft: brk_fft_sdf``
+     - 44,564
+     - 1
+     - 6,459
+     - 58.1
+     - +175.3
+     - +56.0
+     - +853.0
+     - +2.3
+     - 0
+     - 0
+     - proved
+   * - ``brk_bf``
+     - 24,756
+     - 2
+     - 3,530
+     - 53.3
+     - +254.3
+     - +58.8
+     - +792.4
+     - +26.0
+     - 0
+     - 0
+     - proved
+   * - ``brk_stft: brk_stft_rest``
+     - 14,826
+     - 3
+     - 2,683
+     - 56.9
+     - +24.9
+     - +52.0
+     - +653.7
+     - +3.8
+     - 0
+     - 0
+     - exit 2
+   * - ``brk_stft: brk_fft_sdf``
+     - 41,580
+     - 0
+     - 5,783
+     - 60.0
+     - +215.3
+     - +98.9
+     - +873.5
+     - +26.4
+     - 0
+     - 0
+     - exit 2
+   * - ``brk_feat``
+     - 20,676
+     - 2
+     - 3,145
+     - 54.8
+     - +286.1
+     - +57.4
+     - +652.4
+     - +12.0
+     - 0
+     - 0
+     - proved
+   * - ``brk_event``
+     - 12,694
+     - 1
+     - 1,829
+     - 67.9
+     - +453.2
+     - +100.1
+     - +652.9
+     - +24.3
+     - 0
+     - 0
+     - proved
+   * - ``brk_regs``
+     - 6,407
+     - 0
+     - 720
+     - 61.6
+     - +586.7
+     - +71.0
+     - +724.1
+     - +29.1
+     - 0
+     - 0
+     - proved
+
+One layout of the small build did not finish, and the pieces of ``brk_stft``
+were not proved equal to the RTL, so ``make pnr-report`` fails for them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Result
+   * - ``brk_clutter``
+     - 14 register files. The router left 1,228 violations at their pin
+       edges (3,481 with the pin edges between the power straps), and
+       extraction refuses a layout with shorts, so no timing exists.
+   * - ``brk_stft``
+     - The equivalence check of the joined pieces ended without an answer
+       (exit 2)
+
+``brk_track`` of the small build was not laid out.
+
+Large build
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util. (%)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - ``brk_regs``
+     - 8,030
+     - 0
+     - 907
+     - 61.5
+     - +543.1
+     - +60.1
+     - +694.7
+     - +27.9
+     - 0
+     - 0
+     - proved
+
+Only ``brk_regs`` of the large build was laid out. The other units of the
+large build were not run, and ``doc/known_issues.rst`` lists them.
