@@ -15,18 +15,40 @@ other kind is not excused.
    * - Item
      - Kind
      - Reason
-   * - Place and route (``make pnr``) with routed timing at both corners,
-       hold and equivalence of the routed netlists
-     - Not built
-     - Synthesis and its timing (``make synth-small``, ``make synth-large``)
-       and a gate-level run of the synthesized small build (``make
-       gls-small``) are in place. Layout has not been run.
+   * - Layout of the large build (``make pnr``)
+     - Not run
+     - Only ``brk_regs`` of the large build was laid out
+       (``doc/layout.rst``). The other units were not run in the time that
+       the layouts had on a shared machine.
+   * - Layout of ``brk_track``, small build
+     - Not run
+     - The unit is laid out in three pieces (``brk_track_angle``,
+       ``brk_track_cfar`` and the rest), which were not run in the time
+       that the layouts had. Its layout, timing and equivalence are not
+       known.
+   * - Layout of ``brk_clutter``, small build
+     - Missed target
+     - After two attempts the router leaves violations on M4 and M5 at the
+       pin edges of the register-file macros: 1,228 with the macros in
+       columns (the best), and 3,481 with each pin edge moved midway between
+       two M5 power straps. The unit has 14 register files of 212 pins on
+       one edge. Timing was not reached, because extraction refuses a layout
+       with shorts. ``doc/layout.rst`` describes the macro columns.
+   * - Equivalence of the units laid out in pieces
+     - Not proved
+     - The joined routed pieces of ``brk_stft`` were not proved equal to
+       the RTL: the check ended without an answer (exit 2, no relation
+       found between the registers), as the check of the joined pieces
+       against the whole unit's RTL with the hints of a synthesis that kept
+       ``brk_fft_sdf`` apart. A separate check proved the joined routed
+       pieces equal to that synthesized netlist register by register, but
+       the step from the RTL to the synthesized netlist ended without an
+       answer within its 400 s budget. The pieces of ``brk_rfft`` were proved.
    * - Hold timing
-     - Not measured
-     - Synthesis does not time hold. A timing of the synthesized netlists at
-       ideal clocks showed about -42 ps at the fast corner on direct
-       register-to-register shifts and on macro pins, which layout repairs
-       with delay cells. No routed figure exists yet.
+     - Measured in layout only
+     - Synthesis does not time hold. Layout repairs and times it at the fast
+       corner for every unit it lays out (``doc/layout.rst``). The units that
+       are not laid out have no hold figure.
    * - Detection figures on the scenario set (falls alarmed, false alarms per
        50 non-fall activities)
      - Not measured
