@@ -47,12 +47,14 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Registers | 47,427 | 57,055 | | same |
 | Area, macros included | 36,912 um² | 61,394 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every full column of every top-level test | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
-| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
+| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
+| Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | `brk_regs` passes, the other units not run | every unit | `make pnr` |
 | RTL line and branch coverage | 99.7% and 99.3% | 97.1% and 96.7% | 90% | `make coverage` |
 
-Timing details are in `doc/timing.rst`. Layout (`make pnr`) and the detection
-figures on a scenario set are not built yet; `doc/known_issues.rst` lists
-these and every other open item.
+Timing details are in `doc/timing.rst` and the layout results of each unit in
+`doc/layout.rst`. The detection figures on a scenario set are not built yet;
+`doc/known_issues.rst` lists these, the units not yet laid out and every other
+open item.
 
 ## Documents
 
@@ -64,6 +66,7 @@ these and every other open item.
 | `doc/verification.rst` | Test plan, cover points and cycle budgets |
 | `doc/model.rst` | The bit-exact reference model |
 | `doc/formal.rst`, `doc/coverage.rst`, `doc/gls.rst`, `doc/timing.rst` | Proofs, coverage, gate-level run and synthesis results |
+| `doc/layout.rst` | Unit layouts, how to run them and their results |
 | `dv/mutants/README.rst` | The deliberate one-line test bugs and what kills each |
 | `doc/known_issues.rst` | Failing tests, missed or unmeasured targets, features not yet built |
 | `sw/brk_rsp_regs.h` | Register header for software |
