@@ -49,7 +49,8 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Registers | 47,124 | 55,193 | | same |
 | Area, macros included | 37,511 um² | 61,257 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
-| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | not run | | `make gls-small` |
+| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
+| Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | `brk_regs` passes, the other units not run | every unit | `make pnr` |
 | RTL line and branch coverage | 99.8% and 99.3% | 97.4% and 96.9% | 90% | `make coverage` (three overrun and spacing cases left out) |
 | Falls alarmed, evaluation set (see below) | 26 of 26 | 18 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, evaluation set (see below) | 3.3 (4 in 60) | 23.8 (20 in 42) | at most 1 | `make detect` |
@@ -57,8 +58,9 @@ s_apb ──► registers: shadow and active sets, status, counters             
 Timing details are in `doc/timing.rst`. The detection figures come from all
 146 scenarios of the evaluation set, with every register but `TRACK_EN` at
 reset (`doc/verification.rst`, Detection figures). The false-alarm target is missed
-in both builds. Layout (`make pnr`) is not built yet. `doc/known_issues.rst`
-lists these and every other open item.
+in both builds. The layout results of each unit are in `doc/layout.rst`.
+`doc/known_issues.rst` lists the misses, the units not yet laid out and every
+other open item.
 
 ## Documents
 
@@ -70,6 +72,7 @@ lists these and every other open item.
 | `doc/verification.rst` | Test plan, cover points and cycle budgets |
 | `doc/model.rst` | The bit-exact reference model |
 | `doc/formal.rst`, `doc/coverage.rst`, `doc/gls.rst`, `doc/timing.rst` | Proofs, coverage, gate-level run and synthesis results |
+| `doc/layout.rst` | Unit layouts, how to run them and their results |
 | `dv/mutants/README.rst` | The deliberate one-line test bugs and what kills each |
 | `doc/known_issues.rst` | Failing tests, missed or unmeasured targets, features not yet built |
 | `sw/brk_rsp_regs.h` | Register header for software |
