@@ -504,15 +504,16 @@ DUT streamed.
      - The same writes in the small build at its minimum spacing of 1,920
      -
    * - ``top-large-held-fade``
-     - 19
-     - 1,735,977
+     - 24
+     - 2,183,977
      - A forward fall with ``CLUTTER`` 4, tracked slot 1 a candidate at hop
-       9. The body lies still, the clutter filter absorbs it and CFAR no
-       longer finds it, but the held slot survives ``DEATH`` 2 and reaches
-       the alarm at hop 18.
-     - Candidate at hop 9, one generation over hops 9 to 18, no CFAR peak
-       of any rank in the range gate of slot 1 over hops 11 to 17 (from
-       ``act_hp.txt``), alarm at hop 18
+       9. The body lies still and the clutter filter absorbs it, so CFAR no
+       longer finds it from hop 16. The held slot survives ``DEATH`` 2
+       through a stillness check of ``STILL_HOPS`` 7 and reaches the alarm
+       at hop 23.
+     - Candidate at hop 9, one generation over hops 9 to 23, no CFAR peak
+       of any rank in the range gate of slot 1 over hops 16 to 22 (from
+       ``act_hp.txt``), alarm at hop 23
    * - ``top-r2-large-angle-change``
      - 12
      - 1,108,777
