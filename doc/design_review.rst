@@ -155,7 +155,10 @@ named here runs in ``make test`` and passes.
      - Serious
      - The tracker's association for hop h waits for hop h's decisions and
        uses the held flags after them.
-     - ``test-top-r2-held-miss``, ``test-track_large``
+     - ``test-top-r2-held-miss`` (a ``DETECT`` write stops all detections
+       from hop 6, so both slots reach ``DEATH`` 4 in hop 9, in which slot 0
+       enters candidate fall. Slot 1 dies there and slot 0 only after it
+       leaves ALARM), ``test-track_large``
 
 Review of the tracker, column scaling and release changes
 ---------------------------------------------------------
