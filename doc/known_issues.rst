@@ -51,21 +51,6 @@ other kind is not excused.
        it has no detection for four tracker runs and its slot dies (hop 19).
        The reset ``PEAK`` and ``SECOND`` are starting values that the
        scenario set may move.
-   * - Fading held slot (``test-top-large-held-fade``)
-     - Failing test
-     - The RTL matches the model. The case's check that CFAR finds no peak in
-       the held slot's range gate over hops 11 to 17 fails at hops 11 to 15
-       (peaks at bins 81 and 85), because the smallest-of CFAR keeps
-       detecting the lying body longer than the pooled CFAR did. The case
-       needs CFAR settings or a body that fades under the present rules.
-   * - Held slot after a miss (``test-top-r2-held-miss``)
-     - Failing test
-     - The RTL matches the model. The case checks were drawn around a slot
-       born on the residue at range bin 0. With ``MAX_DET`` at 8 and the
-       detection rules of ``DETECT`` at their reset values, slot 0 follows
-       the faller itself, stays a candidate through hop 13 and does not die,
-       so the checks of hops 10, 11, 14 and 15 no longer apply. The case must
-       be drawn again for the present rules.
    * - Hop maxima of the beamformer
      - Weakness
      - Columns are scaled from their windowed samples, so no output depends
