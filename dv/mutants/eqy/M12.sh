@@ -13,7 +13,7 @@ prove_power() {
   mkdir -p "$work"
   sed 's/^module brk_clutter_power\b/module power_gold/' "$ROOT/rtl/brk_clutter_power.v" > "$work/power_gold.v"
   sed 's/^module brk_clutter_power\b/module power_gate/' "$tree/rtl/brk_clutter_power.v" > "$work/power_gate.v"
-  cp "$ROOT/dv/mutants/eqy/power_miter.sv" "$work/"
+  cp "$ROOT/dv/mutants/eqy/power_miter.sv" "$ROOT/rtl/brk_widths.vh" "$work/"
   cat > "$work/$name.sby" <<END
 [options]
 mode prove
@@ -35,6 +35,7 @@ opt_clean
 $work/power_gold.v
 $work/power_gate.v
 $work/power_miter.sv
+$work/brk_widths.vh
 END
   echo "== sby $name: brk_clutter_power, BIN_W $bin_width"
   diff "$ROOT/rtl/brk_clutter_power.v" "$tree/rtl/brk_clutter_power.v" | grep '^[<>]' | sed 's/^/   /'
