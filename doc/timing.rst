@@ -40,23 +40,23 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 184,664
-     - 235,788
+     - 198,606
+     - 238,191
    * - Registers
-     - 47,124
-     - 55,193
+     - 50,591
+     - 59,546
    * - Area in um^2, macros included
-     - 37,511
-     - 61,257
+     - 39,547
+     - 62,216
    * - Macros
      - 31 (2 x 256x64 RAM, 28 x 128x64 and 1 x 64x64 register files)
      - 89 (4 x 256x64 RAM, 84 x 128x64 and 1 x 64x64 register files)
    * - Shortest period by the layout estimate
-     - 1,028 ps
-     - 874 ps
+     - 1,087 ps
+     - 1,168 ps
    * - Worst setup slack at 1,666 ps
-     - +389 ps
-     - +387 ps
+     - +289 ps
+     - +249 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
@@ -70,13 +70,13 @@ Worst paths
 
 In the small build the worst paths start at the port budgets:
 ``adc_tx_index`` through the hop-end capture into the active per-hop and
-per-chirp settings of ``brk_regs`` (+389 ps and more), and the APB address
-into the shadow registers (+394 ps).
+per-chirp settings of ``brk_regs`` (+289 ps and more).
 
-In the large build the ten worst endpoints are the address pins of the 32
-background macros of ``brk_clutter`` (+387 ps). Each address bit leaves a
-register of its own and drives all 32 macros on one net, which the plain
-report leaves unbuffered and layout buffers.
+In the large build the worst path runs from the clutter output register into
+the power magnitude of ``brk_clutter_power`` (+249 ps), followed by the same
+``adc_tx_index`` paths into ``brk_regs`` (+270 ps). The address pins of the 32
+background macros, each bit one unbuffered net from a register of its own,
+are no longer among the ten worst endpoints.
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
@@ -95,7 +95,9 @@ and print the table below (``build/synth/units-<build>.txt``). A unit built
 apart is not optimized across its ports, so the sums are a little above the
 figures of the whole build. The ``brk_stft`` row was measured again with
 ``make synth-unit UNIT=brk_stft`` in both builds after its columns came to be
-scaled from their windowed samples, and the sums include it.
+scaled from their windowed samples, and the ``brk_track`` row with ``make
+synth-unit UNIT=brk_track`` in both builds after the tracker took its present
+detection rules. The sums include both.
 
 .. list-table::
    :header-rows: 1
@@ -126,10 +128,10 @@ scaled from their windowed samples, and the sums include it.
      - 2,672
      - 13,803
    * - ``brk_track``
-     - 16,265
-     - 64,058
-     - 18,409
-     - 72,557
+     - 19,686
+     - 81,455
+     - 22,716
+     - 94,597
    * - ``brk_bf``
      - 2,909
      - 17,940
@@ -151,10 +153,10 @@ scaled from their windowed samples, and the sums include it.
      - 4,057
      - 14,436
    * - Sum
-     - 48,059
-     - 223,057
-     - 57,594
-     - 267,548
+     - 51,480
+     - 240,454
+     - 61,901
+     - 289,588
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and

@@ -34,9 +34,13 @@ s_apb ──► registers: shadow and active sets, status, counters             
   samples and its input energy,
   features (energies, centroid, spread, 10% and 90% envelopes, swing) and a
   fall state machine with hysteresis and timers in hops.
-- APB4 registers with shadow sets applied at hop boundaries, AXI4-Stream
-  record and column streams that drop whole items instead of stalling, one
-  interrupt.
+- Channel-vector groups owned by their slow-time sample, so that below the
+  minimum ramp spacing chirps become OVERRUN gaps and hops are released late,
+  never with corrupted data.
+- APB4 registers with shadow sets applied at hop boundaries and reset values
+  at the detection operating point, so that software that sets only the
+  enables gets the measured detection figures. AXI4-Stream record and column
+  streams drop whole items instead of stalling. One interrupt.
 
 ## Measured results
 
@@ -44,10 +48,10 @@ s_apb ──► registers: shadow and active sets, status, counters             
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner | +389 ps | +387 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 184,664 (31 macros) | 235,788 (89 macros) | | same |
-| Registers | 47,124 | 55,193 | | same |
-| Area, macros included | 37,511 um² | 61,257 um² | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner | +289 ps | +249 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 198,606 (31 macros) | 238,191 (89 macros) | | same |
+| Registers | 50,591 | 59,546 | | same |
+| Area, macros included | 39,547 um² | 62,216 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | `brk_regs` passes, the other units not run | every unit | `make pnr` |
@@ -86,5 +90,8 @@ builds, every unit and top-level test (bit-exact against the Python model in
 synthesis read of the whole design for latches, loops and undriven or
 multiply driven nets. `make mutants`, `make formal` and `make coverage` run
 the mutants, the proofs and the coverage measurement. `.ci/run` installs the
-Python packages it needs and runs all of them. The steps and the tools behind
-them are listed in `tools/README.rst`.
+Python packages it needs and runs all of them. Outside CI, `make synth-small`
+and `make synth-large` synthesize each build, `make pnr` lays out the units,
+`make gls-small` and `make gls-large` run a synthesized netlist, and `make
+detect` and `make model-full-length` run full-length scenarios through the
+model. The steps and the tools behind them are listed in `tools/README.rst`.
