@@ -154,6 +154,15 @@ def draw(args):
     print(f"table has {len(rows)} mutants")
 
 
+def verdict(returncode, output):
+    # Count only a failed check or the cycle watchdog as a kill, never a build or make error
+    if returncode == 0:
+        return "survived"
+    if re.search(r"(?i)\bfail(ed|ure)?\b|cycle budget|watchdog|ERROR: dv/", output):
+        return "killed"
+    return "survived (the test stopped without a failed check)"
+
+
 def run(args):
     rows = [row for row in load() if not args.units or row["unit"] in args.units]
     work = ROOT / "build" / "mutants"
@@ -165,7 +174,7 @@ def run(args):
         if copy.exists():
             shutil.rmtree(copy)
         copy.mkdir(parents=True)
-        for item in ("rtl", "dv", "tools", "doc", "sw", "Makefile"):
+        for item in ("rtl", "dv", "tools", "doc", "sw", "syn", "pnr", "Makefile"):
             source = ROOT / item
             if source.is_dir():
                 shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
@@ -205,7 +214,7 @@ def run(args):
         try:
             result = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
                                     capture_output=True, text=True, timeout=args.timeout)
-            outcome = "killed" if result.returncode != 0 else "survived"
+            outcome = verdict(result.returncode, result.stdout + result.stderr)
         except subprocess.TimeoutExpired:
             outcome = "survived (wall-clock limit, no kill)"
         print(f"   {outcome}")

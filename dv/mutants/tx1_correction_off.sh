@@ -10,7 +10,7 @@ copy=$root/build/mutants/tx1_correction_off
 echo "tx1 correction off: copying the tree to $copy"
 rm -rf "$copy"
 mkdir -p "$copy"
-for item in rtl dv tools doc sw Makefile; do
+for item in rtl dv tools doc sw syn pnr Makefile; do
   cp -r "$root/$item" "$copy/"
 done
 
