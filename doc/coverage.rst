@@ -17,7 +17,10 @@ Run the whole flow with::
 It builds each testbench once with ``--coverage-line --coverage-user``, runs
 every test, merges the data per build and prints a table per file and the
 totals. It fails when a build or a run fails, when a data file holds a line
-it cannot parse, and when an exclusion no longer matches anything. You can
+it cannot parse, and when an exclusion no longer matches anything. A run of a
+test that ``doc/known_issues.rst`` lists as a failing test still adds its
+data, and its failure is printed but does not fail the flow, as in ``make
+test``. You can
 print the figures again from the data of the last run with
 ``make coverage-report`` and list the tests it runs with
 ``make coverage-list``.

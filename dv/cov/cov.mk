@@ -15,6 +15,10 @@ COV_UNITS    = bf_% clutter_% event_% mem mem_macros feat_% fft_sdf_% rfft_% ing
 COV_SKIP     = top-small-static-x regs
 COV_TESTS    = $(filter-out $(COV_SKIP),$(filter top-%,$(TESTS)) $(filter $(COV_UNITS),$(TESTS)))
 
+# Tests listed as failing tests in the known issues still give their coverage,
+# and their failure does not fail the run, as in make test
+COV_KNOWN   := $(shell python3 -c "import sys; sys.path.insert(0, 'dv'); import run_tests; from pathlib import Path; print(' '.join(sorted(name[5:] for name in run_tests.known_failures(Path('doc/known_issues.rst')))))")
+
 .PHONY: coverage coverage-report coverage-list
 
 # Run every test in Verilator, then merge and report
@@ -46,5 +50,7 @@ cov-run-%:
 	  BUILD_DIR=$(COV_DIR)/work SIM="$(COV_SIM)" SIM_RANDOM_INIT= \
 	  > $(COV_DIR)/logs/$*.log 2>&1 \
 	  || { echo "   FAIL $* after $$(( $$(date +%s) - start )) s, log $(COV_DIR)/logs/$*.log"; \
-	       tail -n 12 $(COV_DIR)/logs/$*.log | sed 's/^/   | /'; exit 1; }; \
+	       tail -n 12 $(COV_DIR)/logs/$*.log | sed 's/^/   | /'; \
+	       if echo " $(COV_KNOWN) " | grep -q " $* "; then echo "   listed as a failing test"; exit 0; fi; \
+	       exit 1; }; \
 	echo "   pass $* ($$(( $$(date +%s) - start )) s)"
