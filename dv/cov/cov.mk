@@ -16,8 +16,9 @@ COV_SKIP     = top-small-static-x regs
 COV_TESTS    = $(filter-out $(COV_SKIP),$(filter top-%,$(TESTS)) $(filter $(COV_UNITS),$(TESTS)))
 
 # Tests listed as failing tests in the known issues still give their coverage,
-# and their failure does not fail the run, as in make test
-COV_KNOWN   := $(shell python3 -c "import sys; sys.path.insert(0, 'dv'); import run_tests; from pathlib import Path; print(' '.join(sorted(name[5:] for name in run_tests.known_failures(Path('doc/known_issues.rst')))))")
+# and their failure does not fail the run, as in make test. The list is read
+# only when a coverage run needs it.
+COV_KNOWN    = $(shell python3 -c "import sys; sys.path.insert(0, 'dv'); import run_tests; from pathlib import Path; print(' '.join(sorted(name[5:] for name in run_tests.known_failures(Path('doc/known_issues.rst')))))")
 
 .PHONY: coverage coverage-report coverage-list
 

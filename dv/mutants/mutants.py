@@ -163,6 +163,19 @@ def verdict(returncode, output):
     return "survived (the test stopped without a failed check)"
 
 
+def copy_tree(copy):
+    # Copy everything that a make target of the tree reads
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "tools", "doc", "sw", "syn", "pnr", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, copy / item)
+
+
 def run(args):
     rows = [row for row in load() if not args.units or row["unit"] in args.units]
     work = ROOT / "build" / "mutants"
@@ -171,15 +184,7 @@ def run(args):
         if args.only and row["id"] not in args.only:
             continue
         copy = work / row["id"]
-        if copy.exists():
-            shutil.rmtree(copy)
-        copy.mkdir(parents=True)
-        for item in ("rtl", "dv", "tools", "doc", "sw", "syn", "pnr", "Makefile"):
-            source = ROOT / item
-            if source.is_dir():
-                shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
-            elif source.exists():
-                shutil.copy2(source, copy / item)
+        copy_tree(copy)
         target = copy / row["file"]
         lines = target.read_text().splitlines() if target.exists() else []
         index = locate(lines, int(row["line"]) - 1, row["old"])
@@ -240,7 +245,12 @@ def main():
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
+    copy_parser = sub.add_parser("copy")
+    copy_parser.add_argument("folder", type=Path)
     args = parser.parse_args()
+    if args.command == "copy":
+        copy_tree(args.folder.resolve())
+        return 0
     if args.command == "draw":
         args.default_test = UNIT_TESTS
         draw(args)

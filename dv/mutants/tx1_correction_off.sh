@@ -8,11 +8,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 copy=$root/build/mutants/tx1_correction_off
 
 echo "tx1 correction off: copying the tree to $copy"
-rm -rf "$copy"
-mkdir -p "$copy"
-for item in rtl dv tools doc sw syn pnr Makefile; do
-  cp -r "$root/$item" "$copy/"
-done
+python3 "$root/dv/mutants/mutants.py" copy "$copy"
 
 # Tie the correction table's velocity to zero
 sed -i 's/^\(\s*\)\.velocity(velocity),/\1.velocity(7'"'"'d0),/' "$copy/rtl/brk_bf_coef.v"
