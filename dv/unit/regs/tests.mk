@@ -9,3 +9,10 @@ test-regs:
 	gcc -O2 -Wall -Wextra -Werror -Isw -o $(REGS_OUT)/regs_table dv/unit/regs/regs_table.c
 	$(REGS_OUT)/regs_table > $(REGS_OUT)/regs_table.txt
 	$(SIM) -f rtl/brk_small.f rtl/brk_regs_checker.sv rtl/brk_event_checker.sv rtl/brk_fifo_checker.sv dv/unit/regs/tb_regs.sv --top tb_regs --seed $(SEED) +table=$(REGS_OUT)/regs_table.txt
+
+# Register header against the specification's tables
+TESTS += regs-header
+
+test-regs-header:
+	python3 dv/unit/regs/check_header.py --spec doc/interface.rst --header sw/brk_rsp_regs.h --out $(REGS_OUT)
+
