@@ -16,3 +16,15 @@ TESTS += regs-header
 test-regs-header:
 	python3 dv/unit/regs/check_header.py --spec doc/interface.rst --header sw/brk_rsp_regs.h --out $(REGS_OUT)
 
+# Register map, status rules, run control and reset from the specification, both builds
+REGS_SPEC_FILES := -f rtl/brk_checkers.f dv/tb/brk_rsp_sva.sv dv/unit/regs/tb_regs_spec.sv
+
+define REGS_SPEC_TEST
+TESTS += regs-spec-$(1)-$(2)
+.PHONY: test-regs-spec-$(1)-$(2)
+test-regs-spec-$(1)-$(2):
+	$(SIM) -f rtl/brk_$(2).f $(REGS_SPEC_FILES) --top tb_regs_spec --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_rsp) +part=$(1)
+endef
+
+REGS_SPEC_PARTS := map status start stop-before stop-at stop-after reset
+$(foreach build,small large,$(foreach part,$(REGS_SPEC_PARTS),$(eval $(call REGS_SPEC_TEST,$(part),$(build)))))

@@ -1,0 +1,885 @@
+// Register map and run control from the specification
+
+`timescale 1ns / 1ps
+
+module tb_regs_spec #(
+    parameter NUM_TX           = 1,
+    parameter SAMPLES_PER_RAMP = 256,
+    parameter NUM_SLOTS        = 2
+);
+
+  localparam int NUM_CH = 4 * NUM_TX;
+  localparam int RAMPS_PER_HOP = 16 * NUM_TX;
+  localparam int L_DEC = 6 * SAMPLES_PER_RAMP + 192 * NUM_SLOTS + 512;
+  localparam int SPACING = (NUM_TX == 2) ? 3000 : 2000;
+  localparam int TOLERANCE = 16;
+  localparam int CYCLE_BUDGET = 400_000;
+  localparam int SATURATED = 65535;
+
+  // Offsets and bits as the specification lists them
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CTRL = 12'h010;
+  localparam logic [11:0] STATUS = 12'h014;
+  localparam logic [11:0] HOP = 12'h018;
+  localparam logic [11:0] LAST_HOP = 12'h01C;
+  localparam logic [11:0] IRQ_STATUS = 12'h020;
+  localparam logic [11:0] IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] ERR_STATUS = 12'h028;
+  localparam logic [11:0] ERR_COUNT0 = 12'h040;
+  localparam logic [11:0] RAMP_SPACING = 12'h100;
+  localparam logic [11:0] RAMP_TOL = 12'h104;
+  localparam logic [11:0] CLUTTER = 12'h10C;
+  localparam logic [11:0] SLOT_CFG0 = 12'h200;
+  localparam int RUNNING = 0;
+  localparam int BUSY = 1;
+  localparam int ANCHORED = 2;
+  localparam int START_PENDING = 3;
+  localparam int IRQ_HOP_DONE = 0;
+  localparam int IRQ_ERROR = 3;
+  localparam int ERR_MISSING = 0;
+  localparam int ERR_STRAY = 5;
+  localparam int ERR_CLIP = 8;
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        adc_valid = 1'b0;
+  logic [47:0] adc_data = '0;
+  logic        adc_ramp_start = 1'b0;
+  logic        adc_tx_index = 1'b0;
+  logic [11:0] paddr = '0;
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb = '0;
+  logic [ 2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        evt_tvalid;
+  logic        evt_tready = 1'b1;
+  logic [63:0] evt_tdata;
+  logic        evt_tlast;
+  logic        spec_tvalid;
+  logic        spec_tready = 1'b1;
+  logic [31:0] spec_tdata;
+  logic        spec_tlast;
+  logic        irq;
+
+  always #1 clk = ~clk;
+
+  brk_rsp #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .adc_valid         (adc_valid),
+      .adc_data          (adc_data),
+      .adc_ramp_start    (adc_ramp_start),
+      .adc_tx_index      (adc_tx_index),
+      .s_apb_paddr       (paddr),
+      .s_apb_psel        (psel),
+      .s_apb_penable     (penable),
+      .s_apb_pwrite      (pwrite),
+      .s_apb_pwdata      (pwdata),
+      .s_apb_pstrb       (pstrb),
+      .s_apb_pprot       (pprot),
+      .s_apb_prdata      (prdata),
+      .s_apb_pready      (pready),
+      .s_apb_pslverr     (pslverr),
+      .m_axis_evt_tvalid (evt_tvalid),
+      .m_axis_evt_tready (evt_tready),
+      .m_axis_evt_tdata  (evt_tdata),
+      .m_axis_evt_tlast  (evt_tlast),
+      .m_axis_spec_tvalid(spec_tvalid),
+      .m_axis_spec_tready(spec_tready),
+      .m_axis_spec_tdata (spec_tdata),
+      .m_axis_spec_tlast (spec_tlast),
+      .irq               (irq)
+  );
+
+  // Cycle count and failures
+  longint cycle = 0;
+  int     errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_BUDGET) $fatal(1, "watchdog: cycle budget of %0d spent", CYCLE_BUDGET);
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR: cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic step(input int cycles = 1);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_until(input longint when);
+    while (cycle < when) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Register table of the specification
+
+  typedef enum {
+    READ_ONLY,
+    READ_WRITE,
+    WRITE_ONE_CLEAR
+  } access_t;
+
+  int unsigned        reg_offset[$];
+  access_t            reg_access[$];
+  logic        [31:0] reg_reset [$];
+  string              reg_name  [$];
+
+  function automatic void add(input string name, input int unsigned offset, input access_t access,
+                              input logic [31:0] reset);
+    reg_name.push_back(name);
+    reg_offset.push_back(offset);
+    reg_access.push_back(access);
+    reg_reset.push_back(reset);
+  endfunction
+
+  function automatic void build_table();
+    add("ID", 'h000, READ_ONLY, 32'h4252_4B52);
+    add("BUILD", 'h004, READ_ONLY, {16'(SAMPLES_PER_RAMP), 8'(NUM_SLOTS), 8'(NUM_TX)});
+    add("VERSION", 'h008, READ_ONLY, 32'h0001_0000);
+    add("CTRL", 'h010, READ_WRITE, 0);
+    add("STATUS", 'h014, READ_ONLY, 0);
+    add("HOP", 'h018, READ_ONLY, 0);
+    add("LAST_HOP", 'h01C, READ_ONLY, 0);
+    add("IRQ_STATUS", 'h020, WRITE_ONE_CLEAR, 0);
+    add("IRQ_ENABLE", 'h024, READ_WRITE, 0);
+    add("ERR_STATUS", 'h028, WRITE_ONE_CLEAR, 0);
+    add("ALARM_SLOTS", 'h02C, READ_ONLY, 0);
+    for (int e = 0; e < 12; e++) add($sformatf("ERR_COUNT%0d", e), 'h040 + 4 * e, READ_ONLY, 0);
+    add("RAMP_SPACING", 'h100, READ_WRITE, (NUM_TX == 2) ? 60000 : 120000);
+    add("RAMP_TOL", 'h104, READ_WRITE, 64);
+    add("REANCHOR", 'h108, READ_WRITE, 3);
+    add("CLUTTER", 'h10C, READ_WRITE, 5);
+    add("TRACK", 'h110, READ_WRITE, 32'h0008_8340);
+    add("CFAR", 'h114, READ_WRITE, 32'h0000_6082);
+    add("GATE", 'h118, READ_WRITE, 32'h0000_010C);
+    add("BAND", 'h11C, READ_WRITE, 32'hF0C0_08F8);
+    add("FLOOR", 'h120, READ_WRITE, 32'h0000_6000);
+    add("MOTION", 'h124, READ_WRITE, 32'h6E00_7000);
+    add("STILL", 'h128, READ_WRITE, 32'h7000_6C00);
+    add("FALL", 'h12C, READ_WRITE, 32'h0271_000F);
+    add("STILL_HOPS", 'h130, READ_WRITE, 3125);
+    add("GAP_LIMIT", 'h134, READ_WRITE, 16);
+    add("DETECT", 'h138, READ_WRITE, 32'h0000_4304);
+    for (int s = 0; s < NUM_SLOTS; s++)
+    add($sformatf("SLOT_CFG%0d", s), 'h200 + 4 * s, READ_WRITE, 32'h0004_0000);
+    for (int s = 0; s < NUM_SLOTS; s++)
+    add($sformatf("SLOT_STATE%0d", s), 'h300 + 4 * s, READ_ONLY, 0);
+  endfunction
+
+  function automatic int find(input int unsigned offset);
+    foreach (reg_offset[index]) if (reg_offset[index] == offset) return index;
+    return -1;
+  endfunction
+
+  function automatic int unsigned clamp(input int unsigned value, input int unsigned low,
+                                        input int unsigned high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // Stored value of a RW register, with the field limits of the specification
+  function automatic logic [31:0] legal(input int unsigned offset, input logic [31:0] data);
+    int angle;
+    case (offset)
+      'h010: return data & 32'h1;
+      'h024: return data & 32'hF;
+      'h100: return data & 32'hF_FFFF;
+      'h104: return data & 32'hFFFF;
+      'h108: return clamp(data[3:0], 2, 15);
+      'h10C: return clamp(data[3:0], 4, 10);
+      'h110:
+      return {
+        12'd0,
+        4'(clamp(data[19:16], 1, 8)),
+        4'(clamp(data[15:12], 1, 15)),
+        4'(clamp(data[11:8], 1, 15)),
+        4'(clamp(data[7:4], 1, 8)),
+        3'd0,
+        data[0]
+      };
+      'h114: return {16'd0, data[15:8], 4'(clamp(data[7:4], 1, 15)), 4'(clamp(data[3:0], 0, 7))};
+      'h118: return data & 32'hFFF;
+      'h11C, 'h124, 'h128: return data;
+      'h120: return data & 32'hFFFF;
+      'h12C: return data & 32'h0FFF_007F;
+      'h130: return data & 32'hFFF;
+      'h134: return data & 32'hFF;
+      'h138: return {16'd0, data[15:12], 4'(clamp(data[11:8], 1, 7)), data[7:0]};
+      default: begin
+        if (offset >= 'h200 && offset < 'h200 + 4 * NUM_SLOTS) begin
+          angle = $signed(data[27:24]);
+          if (angle < -NUM_CH / 2) angle = -NUM_CH / 2;
+          if (angle > NUM_CH / 2 - 1) angle = NUM_CH / 2 - 1;
+          return {4'd0, 4'(angle), 4'd0, 4'(clamp(data[19:16], 1, 8)), data[15:8], 7'd0, data[0]};
+        end
+        $fatal(1, "no field rule for %03h", offset);
+      end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) old[8*lane+:8] = data[8*lane+:8];
+    return old;
+  endfunction
+
+  // Values that software should read back from the RW registers
+  logic [31:0] expected_rw[int unsigned];
+
+  function automatic void reset_expectations();
+    expected_rw.delete();
+    foreach (reg_offset[index])
+    if (reg_access[index] == READ_WRITE) expected_rw[reg_offset[index]] = reg_reset[index];
+  endfunction
+
+  // ------------------------------------------------------------------
+  // APB master with random protection bits
+
+  longint last_access = 0;
+
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read, output bit error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= write ? strobe : 4'd0;
+    pprot   <= 3'($urandom);
+    step();
+    penable <= 1'b1;
+    step();
+    last_access = cycle;
+    if (pready !== 1'b1) fail($sformatf("pready %b in the access phase at %03h", pready, address));
+    read  = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    logic [31:0] read;
+    bit error;
+    apb(1'b1, address, data, strobe, read, error);
+    if (error !== 1'b0) fail($sformatf("pslverr on a write to %03h", address));
+  endtask
+
+  task automatic read_reg(input logic [11:0] address, output logic [31:0] value);
+    bit error;
+    apb(1'b0, address, '0, '0, value, error);
+    if (error !== 1'b0) fail($sformatf("pslverr on a read of %03h", address));
+  endtask
+
+  // Write a RW register and follow it in the expectations
+  task automatic write_rw(input logic [11:0] address, input logic [31:0] data,
+                          input logic [3:0] strobe = 4'hF);
+    write_reg(address, data, strobe);
+    expected_rw[address] = legal(address, merge(expected_rw[address], data, strobe));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] address, input logic [31:0] want, input string what);
+    logic [31:0] value;
+    read_reg(address, value);
+    if (value !== want)
+      fail($sformatf("%s: %03h reads %08h, expected %08h", what, address, value, want));
+  endtask
+
+  // Every register against its reset value, RW registers against the writes since
+  task automatic check_all(input string what);
+    logic [31:0] want;
+    foreach (reg_offset[index]) begin
+      want = (reg_access[index] == READ_WRITE) ? expected_rw[reg_offset[index]] : reg_reset[index];
+      expect_reg(reg_offset[index], want, {what, " ", reg_name[index]});
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Outputs during reset and the stream items
+
+  logic irq_history[256];
+  int evt_beat = 0;
+  int spec_beat = 0;
+  int evt_items = 0;
+  int spec_items = 0;
+  longint first_record_cycle = -1;
+  logic [63:0] first_record_beat;
+  bit streams_after_reset = 1'b0;
+
+  always @(posedge clk) begin
+    irq_history[int'(cycle%256)] = irq;
+    if (!rst_n) begin
+      if (pready !== 1'b0 || irq !== 1'b0 || evt_tvalid !== 1'b0 || spec_tvalid !== 1'b0)
+        fail($sformatf(
+             "in reset: pready %b irq %b evt tvalid %b spec tvalid %b",
+             pready,
+             irq,
+             evt_tvalid,
+             spec_tvalid
+             ));
+      evt_beat  = 0;
+      spec_beat = 0;
+    end else begin
+      if (streams_after_reset && (evt_tvalid !== 1'b0 || spec_tvalid !== 1'b0))
+        fail("a stream presents a beat after the reset with no run");
+      if (evt_tvalid && first_record_cycle < 0) begin
+        first_record_cycle = cycle;
+        first_record_beat  = evt_tdata;
+      end
+      if (evt_tvalid && evt_tready) begin
+        if (evt_tlast !== (evt_beat == 3))
+          fail($sformatf("record beat %0d has tlast %b", evt_beat, evt_tlast));
+        evt_beat = (evt_beat == 3) ? 0 : evt_beat + 1;
+        if (evt_beat == 0) evt_items++;
+      end
+      if (spec_tvalid && spec_tready) begin
+        if (spec_tlast !== (spec_beat == 129))
+          fail($sformatf("column beat %0d has tlast %b", spec_beat, spec_tlast));
+        spec_beat = (spec_beat == 129) ? 0 : spec_beat + 1;
+        if (spec_beat == 0) spec_items++;
+      end
+    end
+  end
+
+  // Sinks: 0 always ready, 1 random, 2 take one record beat and then stall
+  int evt_sink = 0;
+  int spec_sink = 0;
+
+  always @(posedge clk) begin
+    case (evt_sink)
+      0: evt_tready <= 1'b1;
+      1: evt_tready <= ($urandom_range(99) < 30);
+      default: evt_tready <= (evt_beat == 0) && !(evt_tvalid && evt_tready);
+    endcase
+    spec_tready <= (spec_sink == 0) ? 1'b1 : ($urandom_range(99) < 30);
+  end
+
+  // ------------------------------------------------------------------
+  // ADC lanes: ramps on a fixed spacing, or sample sets in every cycle
+
+  bit stray_stream = 1'b0;
+
+  function automatic logic [47:0] lanes(input bit clip);
+    logic [47:0] word;
+    for (int lane = 0; lane < 4; lane++) word[12*lane+:12] = 12'($urandom_range(1200)) - 12'd600;
+    if (clip) word[11:0] = 12'h7FF;
+    return word;
+  endfunction
+
+  // One ramp: strobe in cycle start, then N sample sets in consecutive cycles
+  task automatic ramp(input longint start, input bit tx, input bit clip);
+    wait_until(start);
+    adc_ramp_start <= 1'b1;
+    adc_tx_index   <= tx;
+    step();
+    adc_ramp_start <= 1'b0;
+    for (int n = 0; n < SAMPLES_PER_RAMP; n++) begin
+      adc_valid <= 1'b1;
+      adc_data  <= lanes(clip && n == 17);
+      step();
+    end
+    adc_valid <= stray_stream;
+  endtask
+
+  // Ramps first .. first + count - 1 of a timeline anchored in cycle anchor
+  task automatic ramps(input longint anchor, input int first, input int count,
+                       input bit clip_first);
+    for (int k = first; k < first + count; k++)
+      ramp(anchor + k * SPACING, k % NUM_TX, clip_first && k == first);
+  endtask
+
+  always @(posedge clk) begin
+    if (stray_stream) begin
+      adc_valid <= 1'b1;
+      adc_data  <= lanes(1'b0);
+    end
+  end
+
+  // Cycle in which the N-th sample set of ramp k arrives. The strobe of a
+  // ramp started at cycle c is driven in cycle c + 1.
+  function automatic longint last_sample(input longint anchor, input int k);
+    return anchor + k * SPACING + SAMPLES_PER_RAMP + 1;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Run control helpers
+
+  task automatic start_run();
+    logic [31:0] value;
+    int polls = 0;
+    write_reg(CTRL, 1, 4'b0001);
+    do begin
+      read_reg(STATUS, value);
+      polls++;
+    end while (!value[RUNNING] && polls < 2000);
+    if (!value[RUNNING]) $fatal(1, "STATUS.RUNNING never rose");
+  endtask
+
+  task automatic stop_and_drain();
+    logic [31:0] value;
+    int polls = 0;
+    write_reg(CTRL, 0, 4'b0001);
+    do begin
+      read_reg(STATUS, value);
+      polls++;
+    end while (value[BUSY] && polls < 20000);
+    if (value[BUSY]) $fatal(1, "STATUS.BUSY stays high after the stop");
+    if (value[RUNNING]) fail($sformatf("STATUS %h after the stop", value));
+  endtask
+
+  // Ramp timing and one manual slot, so every hop yields a column
+  task automatic program_timeline();
+    write_rw(RAMP_SPACING, SPACING);
+    write_rw(RAMP_TOL, TOLERANCE);
+    write_rw(SLOT_CFG0, 32'h0004_0A01);
+  endtask
+
+  // Reset for a number of cycles with an access phase held, then an access
+  // whose setup phase is in the first cycle after the reset
+  task automatic reset_block(input int cycles, input bit first_write, input logic [11:0] address,
+                             input logic [31:0] data, output logic [31:0] read);
+    bit error;
+    rst_n   <= 1'b0;
+    psel    <= 1'b1;
+    pwrite  <= 1'b1;
+    paddr   <= CLUTTER;
+    pwdata  <= 32'h9;
+    pstrb   <= 4'hF;
+    penable <= 1'b0;
+    step();
+    penable <= 1'b1;
+    step(cycles - 2);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    step();
+    rst_n <= 1'b1;
+    apb(first_write, address, data, 4'hF, read, error);
+    if (error !== 1'b0) fail("pslverr on the first access after reset");
+    $display("tb: reset held %0d cycles, access in the first cycle after it done", cycles);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Test steps
+
+  task automatic check_reset_values();
+    logic [31:0] value;
+    $display("tb: reset with an access held and the ADC lanes active");
+    fork
+      begin
+        repeat (40) begin
+          adc_valid      <= $urandom_range(1);
+          adc_ramp_start <= ($urandom_range(7) == 0);
+          adc_tx_index   <= 1'b0;
+          adc_data       <= lanes(1'b0);
+          step();
+        end
+        adc_valid      <= 1'b0;
+        adc_ramp_start <= 1'b0;
+      end
+      reset_block(12, 1'b1, CLUTTER, 32'h7, value);
+    join
+    reset_expectations();
+    expected_rw[CLUTTER] = 7;
+
+    $display("tb: reset values of %0d registers", reg_offset.size());
+    check_all("after reset");
+    for (int offset = 1; offset < 4; offset++)
+      expect_reg(ID + offset, 32'h4252_4B52, "address bits 1:0");
+  endtask
+
+  task automatic check_read_only();
+    logic [31:0] value;
+    bit error;
+    $display("tb: writes to read-only registers");
+    foreach (reg_offset[index]) begin
+      if (reg_access[index] != READ_ONLY) continue;
+      apb(1'b1, reg_offset[index], 32'hFFFF_FFFF, 4'hF, value, error);
+      if (error !== 1'b0) fail($sformatf("pslverr on a write to read-only %s", reg_name[index]));
+      apb(1'b1, reg_offset[index], 32'h0, 4'hF, value, error);
+    end
+    $display("tb: zero and masked writes to the W1C registers before any status is set");
+    write_reg(IRQ_STATUS, 32'hFFFF_FFFF);
+    write_reg(ERR_STATUS, 32'hFFFF_FFFF);
+    check_all("after read-only writes");
+  endtask
+
+  task automatic check_read_write();
+    logic [31:0] data;
+    logic [3:0] strobe;
+    int unsigned offset;
+    $display("tb: RW registers with byte strobes and field limits");
+    foreach (reg_offset[index]) begin
+      offset = reg_offset[index];
+      if (reg_access[index] != READ_WRITE || offset == CTRL) continue;
+      for (int trial = 0; trial < 20; trial++) begin
+        case (trial)
+          0: data = 32'hFFFF_FFFF;
+          1: data = 32'h0;
+          2: data = 32'h5555_5555;
+          3: data = 32'hAAAA_AAAA;
+          default: data = $urandom;
+        endcase
+        strobe = (trial < 4) ? 4'hF : 4'($urandom);
+        write_rw(offset, data, strobe);
+        expect_reg(offset, expected_rw[offset], $sformatf(
+                   "%s after %08h with strobes %b", reg_name[index], data, strobe));
+      end
+    end
+
+    // Every clamped field at each of its 16 codes, the other fields legal
+    $display("tb: every code of every clamped field");
+    for (int code = 0; code < 16; code++) begin
+      logic [31:0] word;
+      write_rw('h108, code);
+      expect_reg('h108, expected_rw['h108], $sformatf("REANCHOR code %0d", code));
+      write_rw('h10C, code);
+      expect_reg('h10C, expected_rw['h10C], $sformatf("CLUTTER code %0d", code));
+      for (int field = 0; field < 4; field++) begin
+        word = 32'h0001_1111;
+        word[4+4*field+:4] = code;
+        write_rw('h110, word);
+        expect_reg('h110, expected_rw['h110], $sformatf("TRACK field %0d code %0d", field, code));
+      end
+      write_rw('h114, {16'h0, 8'h60, 4'(code), 4'(code)});
+      expect_reg('h114, expected_rw['h114], $sformatf("CFAR code %0d", code));
+      write_rw('h138, {16'h0, 4'h3, 4'(code), 8'h04});
+      expect_reg('h138, expected_rw['h138], $sformatf("DETECT code %0d", code));
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        write_rw(SLOT_CFG0 + 4 * s, {4'h0, 4'(code), 4'h0, 4'(code), 8'h0A, 8'h01});
+        expect_reg(SLOT_CFG0 + 4 * s, expected_rw[SLOT_CFG0+4*s], $sformatf(
+                   "SLOT_CFG%0d code %0d", s, code));
+      end
+    end
+
+    // A clamped field written by one byte lane keeps the others
+    write_rw('h110, 32'h0008_8341);
+    write_rw('h110, 32'hFFFF_0000, 4'b0010);
+    expect_reg('h110, expected_rw['h110], "TRACK byte 1 alone");
+    write_rw('h110, 32'h0000_00F0, 4'b0001);
+    expect_reg('h110, expected_rw['h110], "TRACK byte 0 alone");
+
+    // Address bits 1:0 are ignored on writes too
+    write_reg(CLUTTER + 3, 32'h6);
+    expected_rw[CLUTTER] = 6;
+    expect_reg(CLUTTER, 6, "write with address bits 1:0 set");
+  endtask
+
+  task automatic check_unmapped();
+    logic [31:0] value;
+    bit error;
+    int count = 0;
+    $display("tb: every unmapped word address");
+    for (int word = 0; word < 1024; word++) begin
+      if (find(4 * word) >= 0) continue;
+      count++;
+      apb(1'b0, 12'(4 * word + (word % 4)), '0, '0, value, error);
+      if (error !== 1'b1 || value !== 0)
+        fail($sformatf("read of unmapped %03h: data %08h pslverr %b", 4 * word, value, error));
+      apb(1'b1, 12'(4 * word), 32'hFFFF_FFFF, 4'($urandom), value, error);
+      if (error !== 1'b1) fail($sformatf("write to unmapped %03h: pslverr %b", 4 * word, error));
+    end
+    $display("tb: %0d unmapped addresses, among them SLOT_CFG and SLOT_STATE of slots %0d to 63",
+             count, NUM_SLOTS);
+    check_all("after the unmapped writes");
+
+    // Return to the reset set for the runs that follow
+    foreach (reg_offset[index])
+      if (reg_access[index] == READ_WRITE) write_rw(reg_offset[index], reg_reset[index]);
+  endtask
+
+  // Errors, W1C rules, interrupt enable and clear
+  task automatic check_status_rules();
+    longint anchor;
+    logic [31:0] value;
+    logic [31:0] clip_count;
+    int write_cycle;
+
+    $display("tb: CTRL write with its byte strobe low does not start a run");
+    program_timeline();
+    write_rw(CTRL, 1, 4'b1110);
+    step(20);
+    expect_reg(STATUS, 0, "STATUS after a CTRL write without byte 0");
+    expect_reg(CTRL, 0, "CTRL after a write without byte 0");
+
+    $display("tb: four ramps, the first clipped, then one stray sample set");
+    start_run();
+    anchor = cycle + 40;
+    ramps(anchor, 0, 4, 1'b1);
+    wait_until(last_sample(anchor, 3) + 20);
+    expect_reg(ERR_STATUS, 32'h1 << ERR_CLIP, "ERR_STATUS after a clipped chirp");
+    expect_reg(IRQ_STATUS, 0, "IRQ_STATUS after a clipped chirp alone");
+    expect_reg(ERR_COUNT0 + 4 * ERR_CLIP, 1, "CLIP count");
+    adc_valid <= 1'b1;
+    adc_data  <= lanes(1'b0);
+    step();
+    adc_valid <= 1'b0;
+    step(200);
+    expect_reg(ERR_STATUS, 32'h1 << ERR_CLIP | 32'h1 << ERR_STRAY,
+               "ERR_STATUS after a stray sample set");
+    expect_reg(ERR_COUNT0 + 4 * ERR_STRAY, 1, "STRAY count");
+    expect_reg(IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after a stray sample set");
+    stop_and_drain();
+
+    $display("tb: W1C with byte strobes");
+    write_reg(ERR_STATUS, 32'hFFFF_FFFF, 4'b0000);
+    expect_reg(ERR_STATUS, 32'h120, "ERR_STATUS after a W1C with no strobes");
+    write_reg(ERR_STATUS, 32'h0000_0020, 4'b1110);
+    expect_reg(ERR_STATUS, 32'h120, "ERR_STATUS after a W1C without byte 0");
+    write_reg(ERR_STATUS, 32'h0);
+    expect_reg(ERR_STATUS, 32'h120, "ERR_STATUS after writing zeros");
+    expect_reg(ERR_COUNT0 + 4 * ERR_STRAY, 1, "STRAY count before its clear");
+    write_reg(ERR_STATUS, 32'h0000_0FFF, 4'b0001);
+    expect_reg(ERR_STATUS, 32'h100, "ERR_STATUS after clearing byte 0");
+    expect_reg(ERR_COUNT0 + 4 * ERR_STRAY, 0, "STRAY count after its clear");
+    expect_reg(ERR_COUNT0 + 4 * ERR_CLIP, 1, "CLIP count after clearing byte 0");
+    write_reg(ERR_STATUS, 32'h0000_0FFF, 4'b0010);
+    expect_reg(ERR_STATUS, 0, "ERR_STATUS after clearing byte 1");
+    expect_reg(ERR_COUNT0 + 4 * ERR_CLIP, 0, "CLIP count after its clear");
+    expect_reg(IRQ_STATUS, 32'h1 << IRQ_ERROR,
+               "IRQ_STATUS.ERROR stays after ERR_STATUS is cleared");
+
+    $display("tb: interrupt enable and clear, irq one cycle after the register");
+    step(4);
+    if (irq !== 1'b0) fail("irq high with IRQ_ENABLE clear");
+    write_rw(IRQ_ENABLE, 32'hFFFF_FFF7);
+    write_cycle = last_access;
+    step(4);
+    if (irq !== 1'b0) fail("irq high with only HOP_DONE, ALARM and CANDIDATE enabled");
+    expect_reg(IRQ_ENABLE, 32'h7, "IRQ_ENABLE reserved bits");
+    write_rw(IRQ_ENABLE, 32'h8);
+    write_cycle = last_access;
+    step(4);
+    if (irq_history[(write_cycle+1)%256] !== 1'b0 || irq_history[(write_cycle+2)%256] !== 1'b1)
+      fail($sformatf(
+           "irq after the enable write: %b then %b, expected 0 then 1",
+           irq_history[(write_cycle+1)%256],
+           irq_history[(write_cycle+2)%256]
+           ));
+    write_rw(IRQ_ENABLE, 32'h0);
+    write_cycle = last_access;
+    step(4);
+    if (irq_history[(write_cycle+1)%256] !== 1'b1 || irq_history[(write_cycle+2)%256] !== 1'b0)
+      fail("irq does not fall one cycle after the enable is cleared");
+    write_rw(IRQ_ENABLE, 32'h8);
+    step(4);
+    write_reg(IRQ_STATUS, 32'h8, 4'b1110);
+    step(4);
+    if (irq !== 1'b1) fail("irq cleared by a W1C without byte 0");
+    write_reg(IRQ_STATUS, 32'h7);
+    step(4);
+    if (irq !== 1'b1) fail("irq cleared by a W1C of the other bits");
+    write_reg(IRQ_STATUS, 32'h8);
+    write_cycle = last_access;
+    step(4);
+    if (irq_history[(write_cycle+1)%256] !== 1'b1 || irq_history[(write_cycle+2)%256] !== 1'b0)
+      fail("irq does not fall one cycle after IRQ_STATUS is cleared");
+    expect_reg(IRQ_STATUS, 0, "IRQ_STATUS after its clear");
+  endtask
+
+  // A start waits while BUSY is high, and a cancel in the wait
+  task automatic check_start_pending();
+    longint anchor;
+    logic [31:0] value;
+    int polls;
+    bit waited;
+    program_timeline();
+    // Poll STATUS at both parities of the two-cycle read, then cancel
+    for (int round = 0; round < 3; round++) begin
+      bit cancel;
+      cancel = (round == 2);
+      $display("tb: stop after a chirp, start again while busy%s", cancel ? ", then cancel" : "");
+      start_run();
+      expect_reg(HOP, 0, "HOP at the run start");
+      read_reg(STATUS, value);
+      if (value[ANCHORED]) fail("STATUS.ANCHORED at the run start");
+      anchor = cycle + 40;
+      ramp(anchor, 1'b0, 1'b0);
+      write_reg(CTRL, 0);
+      write_reg(CTRL, 1);
+      read_reg(STATUS, value);
+      if (value[RUNNING] || !value[BUSY] || !value[START_PENDING])
+        fail($sformatf("STATUS %h right after the stop and the new start", value));
+      if (cancel) begin
+        write_reg(CTRL, 0);
+        read_reg(STATUS, value);
+        if (value[START_PENDING] || value[RUNNING])
+          fail($sformatf("STATUS %h after the cancel", value));
+        polls = 0;
+        do begin
+          read_reg(STATUS, value);
+          polls++;
+          if (value[RUNNING] || value[START_PENDING])
+            fail($sformatf("STATUS %h after a cancel", value));
+        end while (value[BUSY] && polls < 5000);
+        step(500);
+        read_reg(STATUS, value);
+        if (value[RUNNING] || value[BUSY] || value[START_PENDING])
+          fail($sformatf("STATUS %h long after the cancel", value));
+        continue;
+      end
+      polls  = 0;
+      waited = 1'b0;
+      step(round);
+      do begin
+        read_reg(STATUS, value);
+        polls++;
+        if (value[START_PENDING] && !value[BUSY])
+          fail($sformatf("STATUS %h: start pending while not busy", value));
+        if (value[START_PENDING]) waited = 1'b1;
+      end while (!value[RUNNING] && polls < 5000);
+      if (!value[RUNNING] || value[START_PENDING] || value[ANCHORED])
+        fail($sformatf("STATUS %h when the pending start took effect", value));
+      if (!waited) fail("the start never waited");
+      expect_reg(HOP, 0, "HOP after the restart");
+      stop_and_drain();
+    end
+  endtask
+
+  // CTRL.ENABLE cleared one cycle before, in or one cycle after the cycle of
+  // a hop end (late 0, 1 or 2)
+  task automatic check_hop_boundary_stop(input int late);
+    longint anchor;
+    longint hop_end;
+    logic [31:0] value;
+    bit error;
+    program_timeline();
+    $display("tb: ENABLE cleared in the cycle %s the hop end",
+             (late == 0) ? "before" : (late == 1) ? "of" : "after");
+    write_reg(IRQ_STATUS, 32'hF);
+    write_reg(ERR_STATUS, 32'hFFF);
+    start_run();
+    evt_items = 0;
+    first_record_cycle = -1;
+    anchor = cycle + 40;
+    hop_end = last_sample(anchor, RAMPS_PER_HOP - 1);
+    fork
+      ramps(anchor, 0, RAMPS_PER_HOP, 1'b0);
+      begin
+        wait_until(hop_end - 3 + late);
+        apb(1'b1, CTRL, 32'h0, 4'h1, value, error);
+        if (last_access != hop_end - 1 + late)
+          fail($sformatf("stop write at cycle %0d, planned %0d", last_access, hop_end - 1 + late));
+      end
+    join
+    wait_until(hop_end + L_DEC + 8 * NUM_SLOTS + 100);
+    if (late > 0) begin
+      if (first_record_cycle != hop_end + L_DEC)
+        fail($sformatf(
+             "first record of hop 0 presented at %0d, expected %0d",
+             first_record_cycle,
+             hop_end + L_DEC
+             ));
+      else if (first_record_beat[31:0] !== 0 || first_record_beat[35:32] !== 0)
+        fail($sformatf("first record beat %h is not hop 0 slot 0", first_record_beat));
+      if (evt_items != NUM_SLOTS)
+        fail($sformatf("%0d records of hop 0, expected %0d", evt_items, NUM_SLOTS));
+      expect_reg(IRQ_STATUS, 32'h1 << IRQ_HOP_DONE, "IRQ_STATUS after hop 0 was released");
+      expect_reg(LAST_HOP, 0, "LAST_HOP after hop 0");
+    end else begin
+      if (evt_items != 0 || first_record_cycle >= 0)
+        fail($sformatf("%0d records of a hop whose last ramp was dropped", evt_items));
+      expect_reg(IRQ_STATUS, 0, "IRQ_STATUS after a stop before the hop end");
+    end
+    expect_reg(ERR_STATUS, 0, "ERR_STATUS after the stopped hop");
+    stop_and_drain();
+  endtask
+
+  // Sample sets in every cycle saturate the STRAY count, then a reset in
+  // mid-traffic with a record and a column partly taken
+  task automatic check_saturation_and_reset();
+    longint anchor;
+    logic [31:0] value;
+    logic [31:0] count;
+    int polls;
+    program_timeline();
+    $display("tb: one sample set every cycle until the STRAY count saturates");
+    write_reg(ERR_STATUS, 32'hFFF);
+    write_reg(IRQ_STATUS, 32'hF);
+    write_rw(CLUTTER, 8);
+    write_rw(IRQ_ENABLE, 32'hF);
+    evt_sink  = 1;
+    spec_sink = 1;
+    start_run();
+    anchor = cycle + 40;
+    ramp(anchor, 1'b0, 1'b0);
+    stray_stream = 1'b1;
+    step(SATURATED + 100);
+    read_reg(ERR_COUNT0 + 4 * ERR_STRAY, count);
+    if (count !== SATURATED)
+      fail($sformatf("STRAY count %0d after %0d stray cycles", count, SATURATED + 100));
+    step(1000);
+    read_reg(ERR_COUNT0 + 4 * ERR_STRAY, count);
+    if (count !== SATURATED)
+      fail($sformatf("STRAY count %0d, expected to stay at %0d", count, SATURATED));
+    write_reg(ERR_STATUS, 32'h1 << ERR_STRAY);
+    read_reg(ERR_COUNT0 + 4 * ERR_STRAY, count);
+    if (count === 0 || count > 8)
+      fail($sformatf("STRAY count %0d just after a clear under traffic", count));
+    read_reg(ERR_STATUS, value);
+    if (!value[ERR_STRAY] || !value[ERR_MISSING])
+      fail($sformatf("ERR_STATUS %h under traffic", value));
+    if (irq !== 1'b1) fail("irq low with ERROR set and enabled");
+
+    $display("tb: wait for a record and a column partly taken");
+    polls = 0;
+    while (!(evt_tvalid && evt_beat > 0 && spec_tvalid && spec_beat > 8 && spec_beat < 120) && polls < 200_000) begin
+      if (evt_items >= 1 && evt_sink == 1) evt_sink = 2;
+      step();
+      polls++;
+    end
+    if (polls >= 200_000) $fatal(1, "no partly taken record and column to reset in");
+    $display(
+        "tb: reset with record beat %0d and column beat %0d next, %0d records and %0d columns taken",
+        evt_beat, spec_beat, evt_items, spec_items);
+    reset_block(6, 1'b0, ERR_COUNT0 + 4 * ERR_STRAY, 0, value);
+    if (value !== 0) fail($sformatf("STRAY count %0d in the first access after reset", value));
+    streams_after_reset = 1'b1;
+    evt_sink = 0;
+    spec_sink = 0;
+    reset_expectations();
+    step(3 * L_DEC);
+    stray_stream = 1'b0;
+    adc_valid <= 1'b0;
+    check_all("after a reset in mid-traffic");
+    streams_after_reset = 1'b0;
+  endtask
+
+  // Each part starts from its own reset, so one part's failure leaves the others to run
+  initial begin
+    string part;
+    if (!$value$plusargs("part=%s", part)) $fatal(1, "no +part= given");
+    $display("tb_regs_spec: part %s, %0d TX, %0d samples, %0d slots", part, NUM_TX,
+             SAMPLES_PER_RAMP, NUM_SLOTS);
+    build_table();
+    check_reset_values();
+    case (part)
+      "map": begin
+        check_read_only();
+        check_read_write();
+        check_unmapped();
+      end
+      "status": check_status_rules();
+      "start": check_start_pending();
+      "stop-before": check_hop_boundary_stop(0);
+      "stop-at": check_hop_boundary_stop(1);
+      "stop-after": check_hop_boundary_stop(2);
+      "reset": check_saturation_and_reset();
+      default: $fatal(1, "unknown part %s", part);
+    endcase
+    if (errors == 0) $display("PASS tb_regs_spec");
+    else $fatal(1, "FAIL tb_regs_spec: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
