@@ -1,0 +1,9 @@
+# Reset in mid-traffic with the sinks held, then a new run
+RESET_SMALL := small_reset_traffic
+
+$(foreach case,$(RESET_SMALL),$(eval $(call TOP_TEST,$(case),small)))
+
+# Writes next to the load cycles of the active set, with case checks
+LOAD_SMALL := small_load_edges
+
+$(foreach case,$(LOAD_SMALL),$(eval $(call REVIEW_TEST,$(case),small)))
