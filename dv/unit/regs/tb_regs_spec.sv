@@ -855,6 +855,28 @@ module tb_regs_spec #(
     streams_after_reset = 1'b0;
   endtask
 
+  // SLOT_STATE after each run start: the table is built from the manual
+  // settings and every generation advances
+  task automatic check_slot_state();
+    logic [31:0] want;
+    logic [31:0] config_word;
+    program_timeline();
+    for (int run = 1; run <= 3; run++) begin
+      $display("tb: SLOT_STATE after run start %0d", run);
+      if (run == 2) write_rw(SLOT_CFG0, 32'h0F08_1E01);
+      if (run == 3) write_rw(SLOT_CFG0 + 4 * (NUM_SLOTS - 1), 32'h0106_3201);
+      start_run();
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        config_word = expected_rw[SLOT_CFG0+4*s];
+        if (config_word[0])
+          want = {config_word[19:16], config_word[27:24], config_word[15:8], 8'(run), 8'b0000_0011};
+        else want = {4'd1, 4'd0, 8'd0, 8'(run), 8'd0};
+        expect_reg('h300 + 4 * s, want, $sformatf("SLOT_STATE%0d after run start %0d", s, run));
+      end
+      stop_and_drain();
+    end
+  endtask
+
   // Each part starts from its own reset, so one part's failure leaves the others to run
   initial begin
     string part;
@@ -870,6 +892,7 @@ module tb_regs_spec #(
         check_unmapped();
       end
       "status": check_status_rules();
+      "slots": check_slot_state();
       "start": check_start_pending();
       "stop-before": check_hop_boundary_stop(0);
       "stop-at": check_hop_boundary_stop(1);
