@@ -5,5 +5,7 @@ $(foreach case,$(RESET_SMALL),$(eval $(call TOP_TEST,$(case),small)))
 
 # Writes next to the load cycles of the active set, with case checks
 LOAD_SMALL := small_load_edges
+LOAD_LARGE := large_load_edges
 
 $(foreach case,$(LOAD_SMALL),$(eval $(call REVIEW_TEST,$(case),small)))
+$(foreach case,$(LOAD_LARGE),$(eval $(call REVIEW_TEST,$(case),large)))
