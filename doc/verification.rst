@@ -829,3 +829,118 @@ In the small build 26 of 26 falls were alarmed, with 4 false alarms in 60
 non-fall activities (3.3 per 50). In the large build 18 of 18 falls were
 alarmed, with 20 false alarms in 42 non-fall activities (23.8 per 50). The
 false-alarm target is missed in both builds (``doc/known_issues.rst``).
+
+
+Registers, reset and run control
+--------------------------------
+
+These tests take what software sees at the registers from the specification
+alone. ``dv/unit/regs/tb_regs_spec.sv`` drives ``brk_rsp`` through its ports
+only, with the bound checkers, random ``pprot`` on every access and random
+byte strobes where stated. It holds its own copy of the register table
+(offsets, access types, reset values per build and every field limit), typed
+from the specification and not read from the header or the model. Each part
+is a make target per build (``make test-regs-spec-map-small``) and starts
+with its own reset, during which an access phase is held, the ADC lanes
+toggle and ``pready``, ``irq`` and both ``tvalid`` must stay low. The first
+access has its setup phase in the first cycle after the reset. The runs use a
+ramp spacing of 2,000 cycles (small build) or 3,000 (large build), a
+tolerance of 16 and slot 0 manual, and the watchdog stops a part at 400,000
+cycles. Each part takes 2 to 17 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it checks
+   * - ``map``
+     - A write in the first cycle after reset, every register's reset value,
+       address bits 1:0 ignored, writes to read-only registers (no error, no
+       change), zero writes to the W1C registers, 20 writes with byte
+       strobes to every RW register, every code of every clamped field
+       (``ANGLE`` at the build's own limits), a clamped field written by
+       another byte lane, and every unmapped word address (the slot registers
+       of slots S to 63 included) read and written with ``pslverr`` and zero
+       data and no change to any register
+   * - ``status``
+     - A ``CTRL`` write without byte 0 starts no run. A clipped chirp sets
+       CLIP but not ``IRQ_STATUS.ERROR``, a stray sample set sets STRAY,
+       ERROR and its count. W1C with no strobes, without byte 0 and with
+       zeros clears nothing, a clear by byte lane clears the bits and counts
+       of that byte only, and ``IRQ_STATUS.ERROR`` stays set after
+       ``ERR_STATUS`` is cleared. ``irq`` changes two cycles after the access
+       phase of an ``IRQ_ENABLE`` write or an ``IRQ_STATUS`` clear, stays low
+       while only other bits are enabled, and is not cleared by a W1C of
+       other bits or without byte 0
+   * - ``slots``
+     - ``SLOT_STATE`` of every slot after three run starts, with the manual
+       settings changed between them and every generation advanced by one
+       per start
+   * - ``start``
+     - ``CTRL.ENABLE`` cleared and set again after a complete chirp: the
+       start waits with ``START_PENDING`` while ``BUSY`` is high, never shows
+       ``START_PENDING`` without ``BUSY``, and then starts unanchored at hop
+       0 (``STATUS`` polled at both parities). A third round cancels the
+       waiting start, and no run starts after ``BUSY`` falls
+   * - ``stop-before``, ``stop-at``, ``stop-after``
+     - ``CTRL.ENABLE`` cleared with the access phase one cycle before, in or
+       one cycle after the cycle of the hop's last sample set (T_end). Before
+       it, the last ramp is dropped and no record leaves. In and after it,
+       the S records of the hop are presented from exactly T_end + L_DEC,
+       ``HOP_DONE`` is set, ``LAST_HOP`` is 0 and ``BUSY`` falls
+   * - ``reset``
+     - A sample set in every cycle while anchored: the STRAY count saturates
+       at 65535 and stays there, and a clear under traffic leaves the bit
+       set and a count of 1 to 8. Then a reset while the ADC lanes run, a
+       record sink has taken one beat of a record and a column sink with
+       random backpressure is part way through a column. The first access
+       after it reads a STRAY count of 0, no beat leaves either stream for
+       3 L_DEC cycles, and every register reads its reset value
+
+``make test-regs-header`` runs ``dv/unit/regs/check_header.py``, which reads
+the tables of ``doc/interface.rst`` (builds, registers, error bits, record and
+column layout) and compiles a small program against ``sw/brk_rsp_regs.h`` to
+compare every offset, reset value, field shift, mask, width and clamp limit
+that the header defines. A value the header lacks fails the check.
+
+Three top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
+output with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+     - Case checks
+   * - ``top-small-reset-traffic``
+     - 6
+     - 260,945
+     - Both sinks stalled from the start and then under random
+       backpressure, a reset in the decision of hop 1 with the records and
+       columns of hops 0 and 1 in the FIFOs and the first chirp of hop 2 in
+       acquisition, an ``ID`` read whose setup phase is the first cycle after
+       it, the settings written again and a new run of four hops. Nothing of
+       the first run may leave the sinks after the reset.
+     -
+   * - ``top-small-load-edges``
+     - 6
+     - 253,925
+     - A ramp sequence restarted 900 cycles late, so the third stray strobe
+       re-anchors on the first slot of hop 2 before its window opens and
+       loads the active set. ``SLOT_CFG1`` is written two cycles before that
+       strobe (joins hop 2) and ``CLUTTER`` in its cycle (joins hop 3).
+       ``SLOT_CFG1`` is written again in the cycle that opens hop 3's first
+       window (joins hop 4) and ``CLUTTER`` one cycle before hop 4's (joins
+       hop 4). Moving either ``CLUTTER`` write by one cycle changes the
+       model's channel vectors.
+     - Range start of slot 1 is 20 in hops 1 and 2, 40 in hops 3 and 4, and
+       60 in hop 5
+   * - ``top-large-load-edges``
+     - 6
+     - 604,377
+     - The same writes in the large build with ``REANCHOR`` 2, where the
+       re-anchoring strobe has TX 1, so the first slot of hop 2 becomes a
+       REANCHOR gap and the next slot takes the strobe
+     - As above
