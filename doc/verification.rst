@@ -856,7 +856,7 @@ cycles. Each part takes 2 to 17 s.
    * - ``map``
      - A write in the first cycle after reset, every register's reset value,
        address bits 1:0 ignored, writes to read-only registers (no error, no
-       change), zero writes to the W1C registers, 20 writes with byte
+       change), W1C writes before any status bit is set, 20 writes with byte
        strobes to every RW register, every code of every clamped field
        (``ANGLE`` at the build's own limits), a clamped field written by
        another byte lane, and every unmapped word address (the slot registers
