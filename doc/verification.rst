@@ -903,7 +903,7 @@ column layout) and compiles a small program against ``sw/brk_rsp_regs.h`` to
 compare every offset, reset value, field shift, mask, width and clamp limit
 that the header defines. A value the header lacks fails the check.
 
-Three top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
+Four top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
 output with the model.
 
 .. list-table::
@@ -923,6 +923,14 @@ output with the model.
        acquisition, an ``ID`` read whose setup phase is the first cycle after
        it, the settings written again and a new run of four hops. Nothing of
        the first run may leave the sinks after the reset.
+     -
+   * - ``top-large-enable``
+     - 4
+     - 447,477
+     - ``CTRL.ENABLE`` cleared during the acquisition of hop 1 ramp 8 and
+       set again 3,400 cycles later, once the block is idle, in the large
+       build. The new run anchors on the next TX0 strobe and runs three
+       hops.
      -
    * - ``top-small-load-edges``
      - 6

@@ -3,6 +3,11 @@ RESET_SMALL := small_reset_traffic
 
 $(foreach case,$(RESET_SMALL),$(eval $(call TOP_TEST,$(case),small)))
 
+# Enable cleared in an acquisition and set again in the large build
+ENABLE_LARGE := large_enable
+
+$(foreach case,$(ENABLE_LARGE),$(eval $(call TOP_TEST,$(case),large)))
+
 # Writes next to the load cycles of the active set, with case checks
 LOAD_SMALL := small_load_edges
 LOAD_LARGE := large_load_edges
