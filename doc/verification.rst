@@ -875,7 +875,8 @@ cycles. Each part takes 2 to 17 s.
    * - ``slots``
      - ``SLOT_STATE`` of every slot after three run starts, with the manual
        settings changed between them and every generation advanced by one
-       per start
+       per start. Writing ``CTRL.ENABLE`` again while running starts nothing
+       and leaves the generations
    * - ``start``
      - ``CTRL.ENABLE`` cleared and set again after a complete chirp: the
        start waits with ``START_PENDING`` while ``BUSY`` is high, never shows

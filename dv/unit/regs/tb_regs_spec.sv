@@ -873,6 +873,14 @@ module tb_regs_spec #(
         else want = {4'd1, 4'd0, 8'd0, 8'(run), 8'd0};
         expect_reg('h300 + 4 * s, want, $sformatf("SLOT_STATE%0d after run start %0d", s, run));
       end
+
+      // Set ENABLE again while running: no new start
+      write_rw(CTRL, 1);
+      step(20);
+      expect_reg(STATUS, 32'h1 << RUNNING, "STATUS after ENABLE written again while running");
+      read_reg('h300, want);
+      if (want[15:8] !== 8'(run))
+        fail($sformatf("generation %0d after ENABLE written again", want[15:8]));
       stop_and_drain();
     end
   endtask
