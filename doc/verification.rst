@@ -877,6 +877,15 @@ cycles. Each part takes 2 to 17 s.
        settings changed between them and every generation advanced by one
        per start. Writing ``CTRL.ENABLE`` again while running starts nothing
        and leaves the generations
+   * - ``sticky``
+     - With both sinks stalled and ``REANCHOR`` 2, a clipped ramp, a
+       missing ramp, a ramp with the wrong TX, a ramp cut short by an early
+       strobe, a stray sample set and two stray strobes that re-anchor,
+       then 10 hops (small build) or 4 hops (large build) of missing ramps
+       that fill both FIFOs. Every error bit but OVERRUN and LATE is set,
+       each count other than MISSING's is exact (drops from ``LAST_HOP``
+       and the FIFO sizes), and a W1C of one bit clears that bit and its
+       count alone, for each of the 12 error bits and 4 interrupt bits.
    * - ``start``
      - ``CTRL.ENABLE`` cleared and set again after a complete chirp: the
        start waits with ``START_PENDING`` while ``BUSY`` is high, never shows

@@ -13,7 +13,7 @@ module tb_regs_spec #(
   localparam int L_DEC = 6 * SAMPLES_PER_RAMP + 192 * NUM_SLOTS + 512;
   localparam int SPACING = (NUM_TX == 2) ? 3000 : 2000;
   localparam int TOLERANCE = 16;
-  localparam int CYCLE_BUDGET = 400_000;
+  localparam int CYCLE_BUDGET = 800_000;
   localparam int SATURATED = 65535;
 
   // Offsets and bits as the specification lists them
@@ -352,7 +352,8 @@ module tb_regs_spec #(
     end
   end
 
-  // Sinks: 0 always ready, 1 random, 2 take one record beat and then stall
+  // Sinks: 0 always ready, 1 random, 2 take one record beat and then stall,
+  // 3 stalled
   int evt_sink = 0;
   int spec_sink = 0;
 
@@ -360,9 +361,10 @@ module tb_regs_spec #(
     case (evt_sink)
       0: evt_tready <= 1'b1;
       1: evt_tready <= ($urandom_range(99) < 30);
+      3: evt_tready <= 1'b0;
       default: evt_tready <= (evt_beat == 0) && !(evt_tvalid && evt_tready);
     endcase
-    spec_tready <= (spec_sink == 0) ? 1'b1 : ($urandom_range(99) < 30);
+    spec_tready <= (spec_sink == 0) ? 1'b1 : (spec_sink == 3) ? 1'b0 : ($urandom_range(99) < 30);
   end
 
   // ------------------------------------------------------------------
@@ -378,13 +380,14 @@ module tb_regs_spec #(
   endfunction
 
   // One ramp: strobe in cycle start, then N sample sets in consecutive cycles
-  task automatic ramp(input longint start, input bit tx, input bit clip);
+  task automatic ramp(input longint start, input bit tx, input bit clip,
+                      input int samples = SAMPLES_PER_RAMP);
     wait_until(start);
     adc_ramp_start <= 1'b1;
     adc_tx_index   <= tx;
     step();
     adc_ramp_start <= 1'b0;
-    for (int n = 0; n < SAMPLES_PER_RAMP; n++) begin
+    for (int n = 0; n < samples; n++) begin
       adc_valid <= 1'b1;
       adc_data  <= lanes(clip && n == 17);
       step();
@@ -885,6 +888,106 @@ module tb_regs_spec #(
     end
   endtask
 
+  // Every error a port stimulus can raise, then each sticky bit cleared alone
+  task automatic check_sticky_bits();
+    localparam int EVT_DROP = 10;
+    localparam int SPEC_DROP = 11;
+    localparam int PAIR_GAP = 7;
+    longint anchor;
+    logic [31:0] status;
+    logic [31:0] irq_bits;
+    logic [31:0] want;
+    logic [31:0] counts[12];
+    int expected_counts[12];
+    logic [31:0] released;
+    int hops;
+    program_timeline();
+    write_rw('h108, 2);
+    for (int s = 1; s < NUM_SLOTS; s++) write_rw(SLOT_CFG0 + 4 * s, 32'h0004_1001 + (s << 9));
+
+    // Ramps 0 clipped, 2 missing, 5 with the wrong TX, 6 cut short by an
+    // early strobe, a stray sample set, then two stray strobes that re-anchor
+    $display("tb: faults on the ramps of hop 0 with both sinks stalled");
+    evt_sink  = 3;
+    spec_sink = 3;
+    start_run();
+    anchor = cycle + 40;
+    ramp(anchor, 1'b0, 1'b1);
+    ramp(anchor + SPACING, 1'b1 & (NUM_TX == 2), 1'b0);
+    ramp(anchor + 3 * SPACING, 1'b1 & (NUM_TX == 2), 1'b0);
+    ramp(anchor + 4 * SPACING, 1'b0, 1'b0);
+    ramp(anchor + 5 * SPACING, 1'b1 & (NUM_TX == 1), 1'b0);
+    ramp(anchor + 6 * SPACING, 1'b0, 1'b0, 100);
+    ramp(anchor + 6 * SPACING + 500, 1'b1, 1'b0, 0);
+    ramp(anchor + 7 * SPACING, 1'b1 & (NUM_TX == 2), 1'b0);
+    adc_valid <= 1'b1;
+    step();
+    adc_valid <= 1'b0;
+    ramp(anchor + 8 * SPACING + 700, 1'b0, 1'b0, 0);
+    ramp(anchor + 9 * SPACING + 700, 1'b1 & (NUM_TX == 2), 1'b0, 0);
+
+    // Fill both FIFOs with the records and columns of gap hops until they drop
+    hops = (NUM_TX == 2) ? 4 : 10;
+    $display("tb: %0d hops of missing ramps with the sinks stalled", hops);
+    step(hops * RAMPS_PER_HOP * SPACING);
+    stop_and_drain();
+
+    read_reg(ERR_STATUS, status);
+    for (int e = 0; e < 12; e++) read_reg(ERR_COUNT0 + 4 * e, counts[e]);
+    want = 32'h0D6F | ((NUM_TX == 2) ? 32'h1 << PAIR_GAP : 0);
+    $display("tb: ERR_STATUS %03h, counts %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", status,
+             counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6],
+             counts[7], counts[8], counts[9], counts[10], counts[11]);
+    if (status !== want) fail($sformatf("ERR_STATUS %03h, expected %03h", status, want));
+
+    // Counts that follow from the stimulus and the FIFO sizes. MISSING
+    // depends on where the stop falls and is only required to be nonzero.
+    read_reg(LAST_HOP, released);
+    released++;
+    expected_counts = '{
+        0,
+        3,
+        1,
+        2,
+        0,
+        SAMPLES_PER_RAMP + 1,
+        1,
+        (NUM_TX == 2) ? 3 : 0,
+        1,
+        0,
+        NUM_SLOTS * released - 16,
+        NUM_SLOTS * released - ((NUM_TX == 2) ? 15 : 3)
+    };
+    $display("tb: %0d hops released", released);
+    for (int e = 1; e < 12; e++)
+      if (counts[e] !== expected_counts[e])
+        fail($sformatf("ERR_COUNT%0d is %0d, expected %0d", e, counts[e], expected_counts[e]));
+    for (int e = 0; e < 12; e++)
+      if ((counts[e] == 0) == status[e])
+        fail($sformatf("ERR_COUNT%0d is %0d with the bit %b", e, counts[e], status[e]));
+    read_reg(IRQ_STATUS, irq_bits);
+    if (irq_bits !== (32'h1 << IRQ_ERROR | 32'h1 << IRQ_HOP_DONE))
+      fail($sformatf("IRQ_STATUS %h after the faults and the gap hops", irq_bits));
+
+    $display("tb: each sticky bit cleared alone");
+    for (int e = 0; e < 12; e++) begin
+      write_reg(ERR_STATUS, 32'h1 << e);
+      status[e] = 1'b0;
+      counts[e] = 0;
+      expect_reg(ERR_STATUS, status, $sformatf("ERR_STATUS after clearing bit %0d", e));
+      for (int other = 0; other < 12; other++)
+      expect_reg(ERR_COUNT0 + 4 * other, counts[other], $sformatf(
+                 "ERR_COUNT%0d after clearing bit %0d", other, e));
+    end
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      write_reg(IRQ_STATUS, 32'h1 << bit_index);
+      irq_bits[bit_index] = 1'b0;
+      expect_reg(IRQ_STATUS, irq_bits, $sformatf("IRQ_STATUS after clearing bit %0d", bit_index));
+    end
+    evt_sink  = 0;
+    spec_sink = 0;
+  endtask
+
   // Each part starts from its own reset, so one part's failure leaves the others to run
   initial begin
     string part;
@@ -901,6 +1004,7 @@ module tb_regs_spec #(
       end
       "status": check_status_rules();
       "slots": check_slot_state();
+      "sticky": check_sticky_bits();
       "start": check_start_pending();
       "stop-before": check_hop_boundary_stop(0);
       "stop-at": check_hop_boundary_stop(1);
