@@ -886,6 +886,7 @@ cycles. Each part takes 2 to 17 s.
        each count other than MISSING's is exact (drops from ``LAST_HOP``
        and the FIFO sizes), and a W1C of one bit clears that bit and its
        count alone, for each of the 12 error bits and 4 interrupt bits.
+       HOP_DONE reaches ``irq`` through its own enable only.
    * - ``start``
      - ``CTRL.ENABLE`` cleared and set again after a complete chirp: the
        start waits with ``START_PENDING`` while ``BUSY`` is high, never shows

@@ -969,6 +969,15 @@ module tb_regs_spec #(
     if (irq_bits !== (32'h1 << IRQ_ERROR | 32'h1 << IRQ_HOP_DONE))
       fail($sformatf("IRQ_STATUS %h after the faults and the gap hops", irq_bits));
 
+    // Each interrupt bit reaches irq through its own enable only
+    write_rw(IRQ_ENABLE, 32'h6);
+    step(4);
+    if (irq !== 1'b0) fail("irq high with only ALARM and CANDIDATE enabled");
+    write_rw(IRQ_ENABLE, 32'h1);
+    step(4);
+    if (irq !== 1'b1) fail("irq low with HOP_DONE set and enabled");
+    write_rw(IRQ_ENABLE, 32'h0);
+
     $display("tb: each sticky bit cleared alone");
     for (int e = 0; e < 12; e++) begin
       write_reg(ERR_STATUS, 32'h1 << e);
