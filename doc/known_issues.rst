@@ -160,3 +160,12 @@ other kind is not excused.
        START_PENDING high with BUSY and RUNNING low in one cycle before
        RUNNING rises, so the start comes one cycle late or BUSY falls one
        cycle early.
+   * - Cancelled start advances the generations
+       (``test-regs-spec-cancel-small``, ``test-regs-spec-cancel-large``)
+     - Failing test
+     - ``CTRL.ENABLE`` cleared in the cycle in which a waiting start takes
+       effect (the cycle ``STATUS.RUNNING`` would rise) must cancel the
+       start. No run starts, but every slot generation in ``SLOT_STATE``
+       has advanced, as at a run start. A clear one cycle earlier does the
+       same, two cycles earlier does not, so part of the start happens in
+       the cycle before RUNNING rises (see the row above).

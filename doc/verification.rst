@@ -887,6 +887,16 @@ cycles. Each part takes 2 to 17 s.
        and the FIFO sizes), and a W1C of one bit clears that bit and its
        count alone, for each of the 12 error bits and 4 interrupt bits.
        HOP_DONE reaches ``irq`` through its own enable only.
+   * - ``meet``
+     - The N-th sample set of a ramp in the cycle of the next ramp's strobe
+       completes the ramp (no CUT_SHORT), and a sample set in the cycle of a
+       strobe with no acquisition in progress counts as STRAY once, while
+       the strobe is accepted
+   * - ``cancel``
+     - Two runs find the cycle in which a waiting start takes effect
+       (``STATUS`` polled at both parities). A third, identical run clears
+       ``CTRL.ENABLE`` with its access phase in that cycle: no run starts
+       and the slot generations do not advance
    * - ``start``
      - ``CTRL.ENABLE`` cleared and set again after a complete chirp: the
        start waits with ``START_PENDING`` while ``BUSY`` is high, never shows

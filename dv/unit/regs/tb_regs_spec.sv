@@ -381,10 +381,14 @@ module tb_regs_spec #(
 
   // One ramp: strobe in cycle start, then N sample sets in consecutive cycles
   task automatic ramp(input longint start, input bit tx, input bit clip,
-                      input int samples = SAMPLES_PER_RAMP);
+                      input int samples = SAMPLES_PER_RAMP, input bit shared = 1'b0);
     wait_until(start);
     adc_ramp_start <= 1'b1;
     adc_tx_index   <= tx;
+
+    // A sample set may share the strobe's cycle
+    adc_valid      <= shared;
+    adc_data       <= lanes(1'b0);
     step();
     adc_ramp_start <= 1'b0;
     for (int n = 0; n < samples; n++) begin
@@ -997,6 +1001,98 @@ module tb_regs_spec #(
     spec_sink = 0;
   endtask
 
+  // A strobe and a sample set in one cycle: the sample set is taken first
+  task automatic check_strobe_with_sample();
+    longint anchor;
+    program_timeline();
+    write_reg(ERR_STATUS, 32'hFFF);
+    write_reg(IRQ_STATUS, 32'hF);
+    start_run();
+    anchor = cycle + 40;
+
+    // Ramp 1 gets its last sample set in the cycle of ramp 2's strobe, and
+    // ramp 3's strobe shares its cycle with a stray sample set
+    $display("tb: the last sample set of a ramp with the next strobe");
+    ramp(anchor, 1'b0, 1'b0);
+    ramp(anchor + SPACING, 1'b1 & (NUM_TX == 2), 1'b0, SAMPLES_PER_RAMP - 1);
+    ramp(anchor + 2 * SPACING, 1'b0, 1'b0, SAMPLES_PER_RAMP, 1'b1);
+    $display("tb: a stray sample set with a strobe");
+    ramp(anchor + 3 * SPACING, 1'b1 & (NUM_TX == 2), 1'b0, SAMPLES_PER_RAMP, 1'b1);
+    step(200);
+    expect_reg(ERR_STATUS, 32'h1 << ERR_STRAY, "ERR_STATUS after the shared cycles");
+    expect_reg(ERR_COUNT0 + 4 * ERR_STRAY, 1, "STRAY count after the shared cycles");
+    expect_reg(IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after the shared cycles");
+    stop_and_drain();
+    expect_reg(ERR_STATUS, 32'h1 << ERR_STRAY, "ERR_STATUS after the stop");
+  endtask
+
+  // Start after a chirp with the same stop and restart as check_start_pending,
+  // and return the last sample's cycle
+  task automatic restart_after_chirp(output longint chirp_end);
+    longint anchor;
+    start_run();
+    anchor = cycle + 40;
+    ramp(anchor, 1'b0, 1'b0);
+    chirp_end = last_sample(anchor, 0);
+    write_reg(CTRL, 0);
+    write_reg(CTRL, 1);
+  endtask
+
+  // ENABLE cleared in the cycle in which a pending start takes effect
+  task automatic check_cancel_edge();
+    longint chirp_end;
+    longint first_running[2];
+    longint rise;
+    int generation;
+    logic [31:0] value;
+    bit error;
+    int polls;
+    program_timeline();
+
+    // Find the cycle of the pending start by polling at both parities
+    for (int parity = 0; parity < 2; parity++) begin
+      restart_after_chirp(chirp_end);
+      step(parity);
+      polls = 0;
+      do begin
+        read_reg(STATUS, value);
+        polls++;
+      end while (!value[RUNNING] && polls < 5000);
+      if (!value[RUNNING]) $fatal(1, "the pending start never took effect");
+      first_running[parity] = last_access - chirp_end;
+      stop_and_drain();
+    end
+    rise = (first_running[0] < first_running[1]) ? first_running[0] : first_running[1];
+    if (first_running[0] - first_running[1] != 1 && first_running[1] - first_running[0] != 1)
+      $fatal(
+          1,
+          "pending start seen at %0d and %0d cycles after the chirp",
+          first_running[0],
+          first_running[1]
+      );
+    $display("tb: the pending start takes effect %0d cycles after the chirp's last sample", rise);
+
+    // A start that took place would advance the generations
+    $display("tb: ENABLE cleared in that cycle");
+    read_reg('h300, value);
+    generation = value[15:8];
+    restart_after_chirp(chirp_end);
+    wait_until(chirp_end + rise - 2);
+    apb(1'b1, CTRL, 32'h0, 4'hF, value, error);
+    if (last_access != chirp_end + rise)
+      $fatal(1, "cancel at cycle %0d, planned %0d", last_access, chirp_end + rise);
+    for (polls = 0; polls < 1000; polls++) begin
+      read_reg(STATUS, value);
+      if (value[RUNNING] || value[START_PENDING])
+        fail($sformatf("STATUS %h after a cancel in the start cycle", value));
+    end
+    expect_reg(CTRL, 0, "CTRL after the cancel");
+    read_reg('h300, value);
+    if (value[15:8] !== 8'(generation + 1))
+      fail($sformatf(
+           "generation %0d after a cancelled start, %0d before the runs", value[15:8], generation));
+  endtask
+
   // Each part starts from its own reset, so one part's failure leaves the others to run
   initial begin
     string part;
@@ -1014,6 +1110,8 @@ module tb_regs_spec #(
       "status": check_status_rules();
       "slots": check_slot_state();
       "sticky": check_sticky_bits();
+      "meet": check_strobe_with_sample();
+      "cancel": check_cancel_edge();
       "start": check_start_pending();
       "stop-before": check_hop_boundary_stop(0);
       "stop-at": check_hop_boundary_stop(1);
