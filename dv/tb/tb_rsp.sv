@@ -792,6 +792,54 @@ module tb_rsp #(
   endtask
 
   // ------------------------------------------------------------------
+  // Slot state at the end against the model's last record of each slot
+
+  logic [63:0] final_beat0[NUM_SLOTS];
+  logic [63:0] final_beat2[NUM_SLOTS];
+  bit          final_seen [NUM_SLOTS];
+
+  // Note the last expected record of each slot before the queue is consumed
+  task automatic note_final_records();
+    logic [63:0] beat0, beat1, beat2, beat3;
+    foreach (exp_records[i]) begin
+      if ($sscanf(exp_records[i], "%h %h %h %h", beat0, beat1, beat2, beat3) != 4) continue;
+      final_beat0[beat0[35:32]] = beat0;
+      final_beat2[beat0[35:32]] = beat2;
+      final_seen[beat0[35:32]]  = 1'b1;
+    end
+  endtask
+
+  task automatic check_slot_state();
+    logic [31:0] value, want, alarms;
+    logic [ 2:0] state;
+    alarms = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (!final_seen[s]) begin
+        $display("ERROR: no expected record of slot %0d for the final slot state", s);
+        errors++;
+        continue;
+      end
+      state = final_beat0[s][46:44];
+      want = {final_beat2[s][63:60], final_beat2[s][59:56], final_beat0[s][63:56],
+              final_beat0[s][43:36], 1'b0, state, 1'b0, state >= 3'd2, final_beat0[s][53],
+              final_beat0[s][47]};
+      alarms[s] = (state == 3'd4);
+      apb_read(12'h300 + 4 * s, value);
+      $display("tb: SLOT_STATE%0d %08h (expected %08h)", s, value, want);
+      if (value !== want) begin
+        $display("ERROR: SLOT_STATE%0d read %08h, expected %08h", s, value, want);
+        errors++;
+      end
+    end
+    apb_read(12'h02C, value);
+    $display("tb: ALARM_SLOTS %08h (expected %08h)", value, alarms);
+    if (value !== alarms) begin
+      $display("ERROR: ALARM_SLOTS read %08h, expected %08h", value, alarms);
+      errors++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // Main sequence
 
   function automatic int pending();
@@ -833,6 +881,7 @@ module tb_rsp #(
     load_lines("exp_chirps.txt", exp_chirps, 1'b1);
     load_lines("exp_timing.txt", exp_timing, 1'b1);
     load_lines("exp_status.txt", exp_status, 1'b1);
+    note_final_records();
     open_outputs();
     foreach (exp_status[i]) begin
       words = split(exp_status[i]);
@@ -887,6 +936,7 @@ module tb_rsp #(
     adc_ramp_start <= 1'b0;
     @(posedge clk);
     check_status();
+    if (settings.exists("final_slot_state")) check_slot_state();
     streams = '{"records", "columns", "ring", "channel vectors", "hop power", "chirps"};
     foreach (streams[i])
       $display("tb: %s %0d matched, %0d mismatched", streams[i],
