@@ -924,8 +924,12 @@ column layout) and compiles a small program against ``sw/brk_rsp_regs.h`` to
 compare every offset, reset value, field shift, mask, width and clamp limit
 that the header defines. A value the header lacks fails the check.
 
-Four top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
-output with the model.
+Six top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
+output with the model. A case whose ``flags`` set ``final_slot_state`` also
+reads ``SLOT_STATE`` of every slot and ``ALARM_SLOTS`` after the final status.
+The testbench expects each slot's live, manual and held flags, event state,
+generation, range start, angle and span from the model's last record of that
+slot, with held set in CANDIDATE, STILL_CHECK and ALARM.
 
 .. list-table::
    :header-rows: 1
@@ -952,6 +956,19 @@ output with the model.
        set again 3,400 cycles later, once the block is idle, in the large
        build. The new run anchors on the next TX0 strobe and runs three
        hops.
+     -
+   * - ``top-small-fall-status``
+     - 16
+     - 639,425
+     - ``top-small-fall-forward`` with slot 1 also manual, ending with slot 0
+       in ALARM, read through ``SLOT_STATE`` and ``ALARM_SLOTS``
+     -
+   * - ``top-large-fall-status``
+     - 20
+     - 1,953,477
+     - ``top-large-fall-held`` without its case checks, ending with tracked
+       slots in CANDIDATE and ALARM and three slots free, read through
+       ``SLOT_STATE`` and ``ALARM_SLOTS``
      -
    * - ``top-small-load-edges``
      - 6

@@ -14,3 +14,10 @@ LOAD_LARGE := large_load_edges
 
 $(foreach case,$(LOAD_SMALL),$(eval $(call REVIEW_TEST,$(case),small)))
 $(foreach case,$(LOAD_LARGE),$(eval $(call REVIEW_TEST,$(case),large)))
+
+# Slot state and alarm slots read at the end against the model's last records
+STATE_SMALL := small_fall_status
+STATE_LARGE := large_fall_status
+
+$(foreach case,$(STATE_SMALL),$(eval $(call TOP_TEST,$(case),small)))
+$(foreach case,$(STATE_LARGE),$(eval $(call TOP_TEST,$(case),large)))
