@@ -845,7 +845,7 @@ with its own reset, during which an access phase is held, the ADC lanes
 toggle and ``pready``, ``irq`` and both ``tvalid`` must stay low. The first
 access has its setup phase in the first cycle after the reset. The runs use a
 ramp spacing of 2,000 cycles (small build) or 3,000 (large build), a
-tolerance of 16 and slot 0 manual, and the watchdog stops a part at 400,000
+tolerance of 16 and slot 0 manual, and the watchdog stops a part at 800,000
 cycles. Each part took 1 to 15 s, run one at a time on the shared machine.
 
 .. list-table::
