@@ -917,6 +917,8 @@ cycles. Each part took 1 to 15 s, run one at a time on the shared machine.
        random backpressure is part way through a column. The first access
        after it reads a STRAY count of 0, no beat leaves either stream for
        3 L_DEC cycles, and every register reads its reset value
+   * - ``reset-short``
+     - The same with the reset held for one cycle only
 
 ``make test-regs-header`` runs ``dv/unit/regs/check_header.py``, which reads
 the tables of ``doc/interface.rst`` (builds, registers, error bits, record and

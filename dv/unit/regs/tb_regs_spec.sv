@@ -452,24 +452,29 @@ module tb_regs_spec #(
     write_rw(SLOT_CFG0, 32'h0004_0A01);
   endtask
 
-  // Reset for a number of cycles with an access phase held, then an access
-  // whose setup phase is in the first cycle after the reset
+  // Reset for a number of cycles, with an access phase held if there are
+  // more than two, then an access whose setup phase is in the first cycle
+  // after the reset
   task automatic reset_block(input int cycles, input bit first_write, input logic [11:0] address,
                              input logic [31:0] data, output logic [31:0] read);
     bit error;
-    rst_n   <= 1'b0;
-    psel    <= 1'b1;
-    pwrite  <= 1'b1;
-    paddr   <= CLUTTER;
-    pwdata  <= 32'h9;
-    pstrb   <= 4'hF;
-    penable <= 1'b0;
-    step();
-    penable <= 1'b1;
-    step(cycles - 2);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    step();
+    rst_n <= 1'b0;
+    if (cycles > 2) begin
+      psel    <= 1'b1;
+      pwrite  <= 1'b1;
+      paddr   <= CLUTTER;
+      pwdata  <= 32'h9;
+      pstrb   <= 4'hF;
+      penable <= 1'b0;
+      step();
+      penable <= 1'b1;
+      step(cycles - 2);
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      step();
+    end else begin
+      step(cycles);
+    end
     rst_n <= 1'b1;
     apb(first_write, address, data, 4'hF, read, error);
     if (error !== 1'b0) fail("pslverr on the first access after reset");
@@ -804,7 +809,7 @@ module tb_regs_spec #(
 
   // Sample sets in every cycle saturate the STRAY count, then a reset in
   // mid-traffic with a record and a column partly taken
-  task automatic check_saturation_and_reset();
+  task automatic check_saturation_and_reset(input int reset_cycles);
     longint anchor;
     logic [31:0] value;
     logic [31:0] count;
@@ -849,7 +854,7 @@ module tb_regs_spec #(
     $display(
         "tb: reset with record beat %0d and column beat %0d next, %0d records and %0d columns taken",
         evt_beat, spec_beat, evt_items, spec_items);
-    reset_block(6, 1'b0, ERR_COUNT0 + 4 * ERR_STRAY, 0, value);
+    reset_block(reset_cycles, 1'b0, ERR_COUNT0 + 4 * ERR_STRAY, 0, value);
     if (value !== 0) fail($sformatf("STRAY count %0d in the first access after reset", value));
     streams_after_reset = 1'b1;
     evt_sink = 0;
@@ -1116,7 +1121,8 @@ module tb_regs_spec #(
       "stop-before": check_hop_boundary_stop(0);
       "stop-at": check_hop_boundary_stop(1);
       "stop-after": check_hop_boundary_stop(2);
-      "reset": check_saturation_and_reset();
+      "reset": check_saturation_and_reset(6);
+      "reset-short": check_saturation_and_reset(1);
       default: $fatal(1, "unknown part %s", part);
     endcase
     if (errors == 0) $display("PASS tb_regs_spec");
