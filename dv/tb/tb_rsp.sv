@@ -792,11 +792,12 @@ module tb_rsp #(
   endtask
 
   // ------------------------------------------------------------------
-  // Slot state at the end against the model's last record of each slot
+  // Slot state and last hop at the end against the model's last records
 
   logic [63:0] final_beat0[NUM_SLOTS];
   logic [63:0] final_beat2[NUM_SLOTS];
   bit          final_seen [NUM_SLOTS];
+  logic [31:0] final_hop = '0;
 
   // Note the last expected record of each slot before the queue is consumed
   task automatic note_final_records();
@@ -806,6 +807,7 @@ module tb_rsp #(
       final_beat0[beat0[35:32]] = beat0;
       final_beat2[beat0[35:32]] = beat2;
       final_seen[beat0[35:32]]  = 1'b1;
+      final_hop = beat0[31:0];
     end
   endtask
 
@@ -830,6 +832,12 @@ module tb_rsp #(
         $display("ERROR: SLOT_STATE%0d read %08h, expected %08h", s, value, want);
         errors++;
       end
+    end
+    apb_read(12'h01C, value);
+    $display("tb: LAST_HOP %0d (expected %0d)", value, final_hop);
+    if (value !== final_hop) begin
+      $display("ERROR: LAST_HOP read %0d, expected %0d", value, final_hop);
+      errors++;
     end
     apb_read(12'h02C, value);
     $display("tb: ALARM_SLOTS %08h (expected %08h)", value, alarms);
