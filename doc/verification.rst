@@ -928,10 +928,12 @@ that the header defines. A value the header lacks fails the check.
 
 Six top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
 output with the model. A case whose ``flags`` set ``final_slot_state`` also
-reads ``SLOT_STATE`` of every slot and ``ALARM_SLOTS`` after the final status.
+reads ``SLOT_STATE`` of every slot, ``LAST_HOP`` and ``ALARM_SLOTS`` after the
+final status.
 The testbench expects each slot's live, manual and held flags, event state,
 generation, range start, angle and span from the model's last record of that
-slot, with held set in CANDIDATE, STILL_CHECK and ALARM.
+slot, with held set in CANDIDATE, STILL_CHECK and ALARM, and ``LAST_HOP``
+from the hop of the model's last record.
 
 .. list-table::
    :header-rows: 1
