@@ -379,7 +379,7 @@ module tb_regs_spec #(
     return word;
   endfunction
 
-  // One ramp: strobe in cycle start, then N sample sets in consecutive cycles
+  // One ramp: strobe in the cycle after start, then sample sets in consecutive cycles
   task automatic ramp(input longint start, input bit tx, input bit clip,
                       input int samples = SAMPLES_PER_RAMP, input bit shared = 1'b0);
     wait_until(start);
@@ -613,8 +613,6 @@ module tb_regs_spec #(
   // Errors, W1C rules, interrupt enable and clear
   task automatic check_status_rules();
     longint anchor;
-    logic [31:0] value;
-    logic [31:0] clip_count;
     int write_cycle;
 
     $display("tb: CTRL write with its byte strobe low does not start a run");
