@@ -150,7 +150,6 @@ module brk_bf #(
   // Per-slot state and results
   wire [    8*NUM_SLOTS-1:0] table_gen;
   wire [    8*NUM_SLOTS-1:0] slot_fill;
-  wire [   24*NUM_SLOTS-1:0] slot_largest;
   wire                       state_done_valid;
   wire [         SLOT_W-1:0] state_done_slot;
   reg                        sample_valid_reg;
@@ -457,9 +456,7 @@ module brk_bf #(
       .rd_data(ring_rd_data)
   );
 
-
-  // Fill counts, hop maxima and centroids
-
+  // Fill counts and centroids
   brk_bf_state #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_state (
@@ -475,11 +472,7 @@ module brk_bf #(
       .cen_value      (cen_value),
       .wb_valid       (ring_wr_en_reg),
       .wb_slot        (ring_wr_slot_reg),
-      .wb_sample      (ring_wr_data_reg[2*RING_W-1:0]),
-      .wb_hop_start   (cur_sample_reg == 4'd0),
-      .wb_hop_index   (cur_hop_reg[2:0]),
       .fill           (slot_fill),
-      .largest        (slot_largest),
       .done_valid     (state_done_valid),
       .done_slot      (state_done_slot)
   );
@@ -520,7 +513,7 @@ module brk_bf #(
           slot_info_reg[SLOT_INFO_W*slot+:SLOT_INFO_W] <= {SLOT_INFO_W{1'b0}};
         end else if (sample_end && (cur_sample_reg == LAST_SAMPLE)) begin
           slot_info_reg[SLOT_INFO_W*slot+:SLOT_INFO_W] <= {
-            slot_largest[24*slot+:24], slot_fill[8*slot+:8], track_table[TT_W*slot+:TT_W]
+            slot_fill[8*slot+:8], track_table[TT_W*slot+:TT_W]
           };
         end
       end

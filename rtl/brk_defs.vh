@@ -154,7 +154,6 @@ localparam SI_RANGE_LSB     = 10;
 localparam SI_SPAN_LSB      = 18;
 localparam SI_ANGLE_LSB     = 22;
 localparam SI_FILL_LSB      = 26;
-localparam SI_MAX_LSB       = 34;
 localparam SLOT_INFO_W      = `BRK_SLOT_INFO_W;
 
 // Column information from the STFT

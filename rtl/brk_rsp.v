@@ -60,7 +60,7 @@ module brk_rsp #(
       (HC_SLOT_LSB == HC_SECOND_LSB + 4) &&
       (SLOT_CFG_W == SC_ANGLE_LSB + 4) &&
       (TT_W == TT_ANGLE_LSB + 4) &&
-      (SLOT_INFO_W == SI_MAX_LSB + RING_W) &&
+      (SLOT_INFO_W == SI_FILL_LSB + 8) &&
       (COL_INFO_W == CI_BANK_LSB + 2) &&
       (FEAT_W == FT_SWING_LSB + 7);
 

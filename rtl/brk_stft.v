@@ -162,24 +162,22 @@ module brk_stft #(
   end
 
   // Fetch the next slot two cycles ahead
-  // The slot maximum above SI_MAX_LSB is not needed, because the column is
-  // scaled from its windowed samples.
-  wire [      SLOT_W:0] fetch_slot;
-  reg  [SI_MAX_LSB-1:0] fetch_info_reg;
-  reg  [SI_MAX_LSB-1:0] next_info_reg;
+  wire [       SLOT_W:0] fetch_slot;
+  reg  [SLOT_INFO_W-1:0] fetch_info_reg;
+  reg  [SLOT_INFO_W-1:0] next_info_reg;
 
   assign fetch_slot = reading ? {1'b0, slot_reg} + 1'b1 : {(SLOT_W + 1) {1'b0}};
 
   always @(posedge clk) begin
-    if (!fetch_slot[SLOT_W]) fetch_info_reg <= info_word[fetch_slot[SLOT_W-1:0]][SI_MAX_LSB-1:0];
-    else fetch_info_reg <= {SI_MAX_LSB{1'b0}};
+    if (!fetch_slot[SLOT_W]) fetch_info_reg <= info_word[fetch_slot[SLOT_W-1:0]];
+    else fetch_info_reg <= {SLOT_INFO_W{1'b0}};
     next_info_reg <= fetch_info_reg;
   end
 
   // Current slot
-  reg  [SI_MAX_LSB-1:0] slot_info_reg;
-  reg  [      FILL_W:0] zero_limit_reg;
-  wire [    FILL_W-1:0] next_fill;
+  reg  [SLOT_INFO_W-1:0] slot_info_reg;
+  reg  [       FILL_W:0] zero_limit_reg;
+  wire [     FILL_W-1:0] next_fill;
 
   assign next_fill = next_info_reg[SI_FILL_LSB+:FILL_W];
 

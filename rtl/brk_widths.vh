@@ -20,7 +20,7 @@
 `define BRK_HOP_CFG_COMMON_W 212
 `define BRK_SLOT_CFG_W 17
 `define BRK_TT_W 26
-`define BRK_SLOT_INFO_W 58
+`define BRK_SLOT_INFO_W 34
 `define BRK_COL_INFO_W 84
 `define BRK_FEAT_W 182
 `define BRK_EV_STATE_W 3

@@ -13,7 +13,6 @@ BUILDS = {
 
 SAMPLES_PER_HOP = 16
 RING = 128
-HOPS_KEPT = 8
 POISON = (1 << 48) - 1
 
 
@@ -92,7 +91,6 @@ class Model:
 
     def run_start(self):
         self.fill = [0] * self.slots
-        self.maxima = [[0] * HOPS_KEPT for _ in range(self.slots)]
         self.velocity = [0] * self.slots
 
     def coefficients(self, angle, velocity):
@@ -127,23 +125,16 @@ class Model:
                 acc_im += sign * (w_re * y_im + w_im * y_re)
         return sat(rne(acc_re, 17), 24), sat(rne(acc_im, 17), 24), new_gen
 
-    def write(self, entry, slot, hop, index, q_re, q_im, new_gen):
+    def write(self, entry, slot, new_gen):
         if new_gen:
             self.fill[slot] = 1
-            self.maxima[slot] = [0] * HOPS_KEPT
             self.velocity[slot] = 0
             self.stored_gen[slot] = entry.gen
         else:
             self.fill[slot] = min(self.fill[slot] + 1, RING)
-        magnitude = max(abs(q_re), abs(q_im))
-        position = hop % HOPS_KEPT
-        if new_gen or index == 0:
-            self.maxima[slot][position] = magnitude
-        else:
-            self.maxima[slot][position] = max(self.maxima[slot][position], magnitude)
 
     def slot_info(self, entry, slot):
-        return entry.word() | (self.fill[slot] << 26) | (max(self.maxima[slot]) << 34)
+        return entry.word() | (self.fill[slot] << 26)
 
     def centroid(self, slot, gen, value):
         if slot < self.slots and gen == self.stored_gen[slot]:
@@ -188,7 +179,7 @@ class Scenario:
         rng = self.rng
         result = []
         for slot, entry in enumerate(table):
-            # Slot 0 keeps its generation, so its oldest hop maxima expire in the ring
+            # Slot 0 keeps its generation, so its ring wraps and its fill count reaches 128
             choice = 1.0 if slot == 0 else rng.random()
             if hop == 3 and slot == self.slots - 1:
                 choice = 0.0
@@ -248,7 +239,7 @@ class Scenario:
         return word
 
     def pick_kind(self, hop):
-        # Loud first hops, quieter later ones, so the oldest hop maxima expire visibly
+        # Loud first hops, quieter later ones
         roll = self.rng.random()
         if hop < 2:
             return "coherent" if roll < 0.15 else "full"
@@ -301,7 +292,7 @@ class Scenario:
                     address = slot * RING + (SAMPLES_PER_HOP * hop + index) % RING
                     data = (sample_gap << 48) | ((q_im & 0xFFFFFF) << 24) | (q_re & 0xFFFFFF)
                     self.ring.append((address, data))
-                    model.write(entry, slot, hop, index, q_re, q_im, new_gen)
+                    model.write(entry, slot, new_gen)
             self.info.append((hop, hop_clip,
                               [model.slot_info(entry, slot) for slot, entry in enumerate(table)]))
             cens = []
@@ -348,7 +339,7 @@ class Scenario:
             for hop, clip, words in self.info:
                 handle.write(f"{hop:x} {clip:x}\n")
                 for word in words:
-                    handle.write(f"{word:015x}\n")
+                    handle.write(f"{word:09x}\n")
         with (out / "cen.txt").open("w") as handle:
             for cens in self.cens:
                 handle.write(f"{len(cens)}\n")

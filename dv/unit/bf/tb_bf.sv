@@ -308,7 +308,7 @@ module tb_bf #(
       void'($fscanf(info_fd, "%h", word));
       if (slot_info[SLOT_INFO_W*slot+:SLOT_INFO_W] !== word) begin
         fail($sformatf(
-             "hop %0d slot %0d info %015h, expected %015h",
+             "hop %0d slot %0d info %09h, expected %09h",
              hop,
              slot,
              slot_info[SLOT_INFO_W*slot+:SLOT_INFO_W],

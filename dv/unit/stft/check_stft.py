@@ -35,7 +35,7 @@ def read_columns(path, slots):
         hop = int(take(), 16)
         take()
         take()
-        infos = [[int(take(), 16) for _ in range(8)] for _ in range(slots)]
+        infos = [[int(take(), 16) for _ in range(7)] for _ in range(slots)]
         ring = [(int(take(), 16), signed(int(take(), 16), RING_W), signed(int(take(), 16), RING_W))
                 for _ in range(slots * STFT_N)]
         start = (16 * (hop + 1)) % STFT_N

@@ -22,7 +22,7 @@ def hex_signed(value, width):
 
 
 def slot_case(rng, case):
-    # Pick a maximum and a fill count for one slot
+    # Pick the largest part and a fill count for one slot
     if case == "zero":
         return 0, 128
     if case == "largest":
@@ -34,7 +34,7 @@ def slot_case(rng, case):
     if case == "tiny":
         return rng.randint(1, 31), 128
     if case == "faint":
-        # Samples far below the slot maximum keep the input energy under 2^24
+        # Samples far below the largest part keep the input energy under 2^24
         return rng.randint(1 << 16, (1 << 23) - 1), 128
     if case == "loud":
         return rng.randint((1 << 23) - 64, 1 << 23), 128
@@ -86,9 +86,8 @@ def make_directed(rng, case, index):
         side = name.rstrip("0123456789")
         samples = edge_samples(rng, side, int(name[len(side):]), amplitude,
                                "tone" if index % 2 == 0 else "random")
-    maximum = max(max(abs(re), abs(im)) for re, im in samples)
     info = {"live": 1, "manual": 0, "gen": rng.randint(0, 255), "range": rng.randint(0, 255),
-            "span": rng.randint(1, 8), "angle": rng.randint(0, 15), "fill": STFT_N, "max": maximum}
+            "span": rng.randint(1, 8), "angle": rng.randint(0, 15), "fill": STFT_N}
     return info, samples, [0] * STFT_N
 
 
@@ -136,7 +135,6 @@ def make_slot(rng, case, hop):
         "span": rng.randint(1, 8),
         "angle": rng.randint(0, 15),
         "fill": fill,
-        "max": maximum,
     }
     return info, samples, gaps
 
@@ -177,11 +175,11 @@ def main():
                     case = rng.choice(cases)
                 info, samples, gaps = make_slot(rng, case, hop)
             slot_lines.append(" ".join(f"{info[key]:x}" for key in
-                                       ("live", "manual", "gen", "range", "span", "angle", "fill", "max")))
+                                       ("live", "manual", "gen", "range", "span", "angle", "fill")))
             start = (16 * (hop + 1)) % STFT_N
             for j in range(STFT_N):
                 ring[slot * STFT_N + (start + j) % STFT_N] = (gaps[j], samples[j])
-            bins, scale, gap_count = column(samples, gaps, info["fill"], info["max"])
+            bins, scale, gap_count = column(samples, gaps, info["fill"])
             labels.append(case)
             scales.append(scale)
             valid = int(info["live"] and info["fill"] == STFT_N and gap_count <= gap_limit)

@@ -82,13 +82,11 @@ def bit_length(value):
     return value.bit_length()
 
 
-def column(samples, gaps, fill, maximum):
+def column(samples, gaps, fill):
     """Return (bins, column scale, gap count) for 128 ring samples, oldest first.
 
-    samples is a list of (re, im) pairs and gaps a list of gap flags. The slot
-    maximum travels with the slot information but takes no part in the column.
+    samples is a list of (re, im) pairs and gaps a list of gap flags.
     """
-    del maximum
     zero_below = STFT_N - fill
     gap_count = 0
     windowed = []

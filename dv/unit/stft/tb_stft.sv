@@ -170,7 +170,7 @@ module tb_stft;
       code = $fscanf(fd, "%h %h %h", hop, clip, gap_limit);
       for (int s = 0; s < NUM_SLOTS; s++) begin
         reg [SLOT_INFO_W-1:0] info;
-        for (int i = 0; i < 8; i++) code = $fscanf(fd, "%h", field[i]);
+        for (int i = 0; i < 7; i++) code = $fscanf(fd, "%h", field[i]);
         info = '0;
         info[SI_LIVE] = field[0][0];
         info[SI_MANUAL] = field[1][0];
@@ -179,7 +179,6 @@ module tb_stft;
         info[SI_SPAN_LSB+:4] = field[4][3:0];
         info[SI_ANGLE_LSB+:4] = field[5][3:0];
         info[SI_FILL_LSB+:8] = field[6][7:0];
-        info[SI_MAX_LSB+:24] = field[7][23:0];
         bf_slot_info[s*SLOT_INFO_W+:SLOT_INFO_W] <= info;
       end
       // Load the rings through the back door once the previous hop is read
