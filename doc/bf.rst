@@ -100,12 +100,13 @@ schedule, and the slot's last step carries the ring write.
    * - 16
      - Ring write and ``obs_ring_*``
    * - 18
-     - Fill count, hop maximum, generation and centroid updated
-   * - 21
-     - Largest of the slot's eight hop maxima updated
+     - Fill count, generation and centroid updated
    * - 23
      - ``sample_valid``, and ``hop_valid`` with ``slot_info`` after the hop's
        last sample (last slot only)
+
+Nothing is updated in cycles 19 to 22. They only delay the end of the
+sample, which keeps the sample times given under Samples and the swap.
 
 Arithmetic splits
 -----------------
@@ -136,8 +137,8 @@ bits in the next cycle. No adder is wider than 24 bits.
 Per-slot state
 --------------
 
-Each slot keeps, in flops, the generation of its last write, the fill count,
-eight hop maxima indexed by hop mod 8, the largest of them and the centroid.
+Each slot keeps, in flops, the generation of its last write, the fill count
+and the centroid.
 
 .. list-table::
    :header-rows: 1
@@ -147,9 +148,6 @@ eight hop maxima indexed by hop mod 8, the largest of them and the centroid.
    * - Fill count
      - 1 on the first write of a new generation, otherwise one more per
        write up to 128
-   * - Hop maxima
-     - All cleared on a new generation; the entry of the current hop starts
-       at sample 0 and keeps the largest max(\|qr\|, \|qi\|)
    * - Centroid
      - Cleared on a new generation; replaced by ``cen_value`` when
        ``cen_slot`` names the slot and ``cen_gen`` equals its stored

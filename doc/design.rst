@@ -90,7 +90,7 @@ Hand-offs
      - bf, stft
      - After the last slow-time sample of a hop: the hop number, the ORed
        clip flags and per slot the fields ``SI_*`` (live, manual, generation,
-       range, span, angle, fill count, largest of the eight hop maxima).
+       range, span, angle, fill count).
    * - ``read_done``
      - stft, bf
      - Every ring has been read for the hop.

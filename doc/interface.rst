@@ -433,9 +433,9 @@ Writing 1 to ``CTRL.ENABLE`` requests a run. The run starts in the first cycle
 in which the request is present and ``STATUS.BUSY`` is low; until then
 ``STATUS.START_PENDING`` is high. When the run starts, the active set loads,
 the hop number returns to 0, the timeline waits for its anchor, every clutter
-background is marked for seeding, every ring fill count, hop maximum,
-centroid, feature history and event state is cleared, and the track table is
-rebuilt from the manual slot settings with every generation number advanced.
+background is marked for seeding, every ring fill count, centroid, feature
+history and event state is cleared, and the track table is rebuilt from the
+manual slot settings with every generation number advanced.
 
 Writing 0 to ``CTRL.ENABLE`` stops the run in the next cycle. Acquisition
 stops at once, and a ramp in acquisition is dropped. Chirps already admitted
@@ -679,13 +679,10 @@ Each slot keeps, for its current generation:
 
 * a fill count, the number of ring writes since the generation began,
   saturating at 128;
-* the largest component magnitude max(|qr|, |qi|) written in each of the last
-  eight hops (the current one included);
 * its centroid v, which the features of each valid column replace.
 
-A new generation (see Track table) clears all three before the first write of
-the new generation. A centroid from a column of an older generation is
-ignored.
+A new generation (see Track table) clears both before the first write of the
+new generation. A centroid from a column of an older generation is ignored.
 
 Spectrogram column
 ~~~~~~~~~~~~~~~~~~
@@ -844,8 +841,8 @@ A slot's generation number (8 bits, wrapping) advances at a swap when the
 slot is born, dies, changes between manual and tracked, or is manual with a
 changed range start, span or angle. It also advances for every slot at the
 run start. Every unit clears its own state of a slot on a new generation, so a
-reused or reprogrammed slot never sees samples, maxima, centroids, histories
-or event states of its predecessor.
+reused or reprogrammed slot never sees samples, centroids, histories or event
+states of its predecessor.
 
 Tracker
 ~~~~~~~

@@ -67,13 +67,6 @@ other kind is not excused.
        bin. The cause has not been analysed yet. The envelope weakness of a
        flat cumulative spectrum (above) is the likely one, and this is the
        first full column on which it has been seen.
-   * - Hop maxima of the beamformer
-     - Weakness
-     - Columns are scaled from their windowed samples, so no output depends
-       on the eight hop maxima that the beamformer keeps for each slot and
-       passes to the column engine. Synthesis of the whole build removes
-       them, but the RTL of the beamformer, its unit synthesis and the field
-       of the slot information still carry them.
    * - False alarms per 50 non-fall activities on the evaluation set
      - Missed target
      - ``make detect`` gave 3.3 in the small build and 23.8 in the large
