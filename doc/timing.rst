@@ -93,11 +93,12 @@ Each unit was synthesized apart with ``make synth-units BUILD=small`` and
 ``make synth-units BUILD=large``, which run ``make synth-unit`` for every unit
 and print the table below (``build/synth/units-<build>.txt``). A unit built
 apart is not optimized across its ports, so the sums are a little above the
-figures of the whole build. The ``brk_stft`` row was measured again with
-``make synth-unit UNIT=brk_stft`` in both builds after its columns came to be
-scaled from their windowed samples, and the ``brk_track`` row with ``make
-synth-unit UNIT=brk_track`` in both builds after the tracker took its present
-detection rules. The sums include both.
+figures of the whole build. The ``brk_bf`` and ``brk_stft`` rows were
+measured again with ``make synth-unit UNIT=brk_bf`` and ``make synth-unit
+UNIT=brk_stft`` in both builds after the hop maxima were taken out of the slot
+information, and the ``brk_track`` row with ``make synth-unit UNIT=brk_track``
+in both builds after the tracker took its present detection rules. The sums
+include all three.
 
 .. list-table::
    :header-rows: 1
@@ -133,15 +134,15 @@ detection rules. The sums include both.
      - 22,716
      - 94,597
    * - ``brk_bf``
-     - 2,909
-     - 17,940
-     - 5,316
-     - 29,237
+     - 2,191
+     - 14,237
+     - 3,158
+     - 22,673
    * - ``brk_stft``
      - 10,054
-     - 48,280
+     - 49,049
      - 10,274
-     - 49,287
+     - 50,193
    * - ``brk_feat``
      - 3,181
      - 14,470
@@ -153,10 +154,10 @@ detection rules. The sums include both.
      - 4,057
      - 14,436
    * - Sum
-     - 51,480
-     - 240,454
-     - 61,901
-     - 289,588
+     - 50,762
+     - 237,520
+     - 59,743
+     - 283,930
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and
@@ -194,10 +195,6 @@ small build and, in parentheses, of the large build.
    * - Staged records of ``brk_event``
      - 652 (2,608)
      - Under 4,096 bits
-   * - Hop maxima of ``brk_bf_state``
-     - 384 (1,536)
-     - Under 4,096 bits. The eight maxima of a slot are read in one cycle
-       by the largest-of-eight tree and cleared together.
 
 Pipelined paths
 ---------------
