@@ -48,15 +48,14 @@ def features(power, g, valid, params):
     out["c16"] = c16
     out["d16"] = min(65535, max(0, (16 * s2) // s0q - (c16 * c16) // 16))
 
-    # Cumulative envelopes
-    total = s0 >> shift
+    # Cumulative envelopes on exact sums
     env10 = env90 = None
     running = 0
-    for v, qv in zip(VELOCITIES, q):
-        running += qv
-        if env10 is None and 10 * running >= total:
+    for v, p in zip(VELOCITIES, power):
+        running += int(p)
+        if env10 is None and 10 * running >= s0:
             env10 = v
-        if env90 is None and 10 * running >= 9 * total:
+        if env90 is None and 10 * running >= 9 * s0:
             env90 = v
     out["env10"] = 63 if env10 is None else env10
     out["env90"] = 63 if env90 is None else env90

@@ -236,6 +236,42 @@ def test_energy():
         check(feat.energy_code(q, g) == feat.energy_code(2 * q, g - 1), f"Q={q} g={g}")
 
 
+# Envelopes
+
+def test_envelope():
+    params = dict(band0=(1, 0), band1=(1, 0), floor=0)
+    large, small, near = 1 << 30, (1 << 14) - 1, 119248217
+
+    # Each small bin is below 2^sh (sh = 14), so it only counts in exact sums
+    step("10% envelope crosses on small bins after a bin just below the level")
+    power = [near] + [small] * 64 + [large] + [0] * 62
+    out = feat.features(power, 0, True, params)
+    check(out["env10"] == -54, f"10% envelope {out['env10']}, expected -54")
+    check(out["env90"] == 1, f"90% envelope {out['env90']}, expected 1")
+
+    step("90% envelope crosses on small bins after a bin just below the level")
+    power = [large] + [small] * 64 + [near] + [0] * 62
+    out = feat.features(power, 0, True, params)
+    check(out["env10"] == -64, f"10% envelope {out['env10']}, expected -64")
+    check(out["env90"] == -9, f"90% envelope {out['env90']}, expected -9")
+
+    step("single bins at both edges and the middle")
+    for v in (-64, 0, 63):
+        power = [0] * 128
+        power[v + 64] = 5
+        out = feat.features(power, 0, True, params)
+        check(out["env10"] == v and out["env90"] == v, f"bin {v}: {out['env10']}, {out['env90']}")
+
+    # A flat column crosses 10% at bin 13 of 128 and 90% at bin 116
+    step("flat columns at 200 random levels")
+    rng = random.Random(11)
+    for _ in range(200):
+        level = rng.randint(1, (1 << 32) - 1)
+        out = feat.features([level] * 128, 0, True, params)
+        check(out["env10"] == -52 and out["env90"] == 51,
+              f"flat level {level}: {out['env10']}, {out['env90']}")
+
+
 # Event table
 
 PARAMS = dict(motion_on=0x6400, motion_off=0x6000, still_enter=0x5C00, still_exit=0x6000,
@@ -756,6 +792,7 @@ GROUPS = {
     "fft": test_fft,
     "parseval": test_parseval,
     "energy": test_energy,
+    "envelope": test_envelope,
     "event": test_event,
     "release": test_release,
     "timeline": test_timeline,
