@@ -32,10 +32,8 @@ Cycle 0 is the cycle of ``col_done_valid``.
    * - 5
      - Floor flag, zero flag and sh, with sh and the zero flag taken from S0
        itself
-   * - 6
-     - T = floor(S0 / 2^sh)
    * - 7
-     - Column context written (fields, codes, flags, sh, T and 9T)
+     - Column context written (fields, codes, flags, sh and S0)
    * - 8 to 135
      - Reads of the column
    * - 136
@@ -76,11 +74,20 @@ Moments and envelopes
 ---------------------
 
 ``brk_feat_moments`` has five stages: the shift of P(v) by sh, the running
-sum C(v) and the products of v and v^2 with the low 9 and the high 8 bits of
-Q(v), the sum of those halves, the sums S1 and S2 (S2 split at bit 15 with a
-carry register) with 10 C(v) = 8 C(v) + 2 C(v), and the envelope comparisons
-10 C(v) >= T and 10 C(v) >= 9 T. An envelope takes the first v that meets its
-comparison and stays at 63 when none does.
+sum of Q(v) and the products of v and v^2 with the low 9 and the high 8 bits
+of Q(v), the sum of those halves, the sums S1 and S2 (S2 split at bit 15 with
+a carry register), and the envelope decisions. An envelope takes the first v
+that meets its comparison and stays at 63 when none does.
+
+The envelopes use the exact bins, not Q(v). Two 44-bit excesses,
+10 C(v) - S0 and 10 C(v) - 9 S0, start at -S0 and -9 S0 and grow by
+10 P(v) = 8 P(v) + 2 P(v) for each bin, and an envelope is met when its
+excess is no longer negative. Each excess is split at bit 22. The low word is
+added in the second stage and the high word, with the low word's carry, in
+the third, and the sign is registered in the fourth. 9 S0 is formed from the
+context's S0 in the first two stages in the same way. The decisions therefore
+keep the stage of the earlier comparisons, and the feature timing above is
+unchanged.
 
 The centroid and spread come from two ``brk_divider`` instances started
 together: 16 |S1| / S0' with 11 quotient bits and 16 S2 / S0' with 17. The

@@ -759,9 +759,9 @@ For each column, with P(v) in velocity order:
   - Centroid c16 = sign(S1) floor(16 |S1| / S0'), in 1/16 bin.
   - Spread d16 = max(0, floor(16 S2 / S0') - floor(c16^2 / 16)), the variance
     in 1/16 bin^2, saturated to 65535.
-  - With T = floor(S0 / 2^sh) and the running sum C(v) of Q from -64 up to v,
-    the 10% envelope is the smallest v with 10 C(v) >= T, and the 90%
-    envelope the smallest v with 10 C(v) >= 9 T, each 63 if there is none.
+  - With the exact running sum C(v) of P from -64 up to v, the 10% envelope
+    is the smallest v with 10 C(v) >= S0, and the 90% envelope the smallest v
+    with 10 C(v) >= 9 S0, each 63 if there is none.
   - The history entry is the 10% envelope.
 
 * The slot's history holds the entries of its last 16 columns, newest first.

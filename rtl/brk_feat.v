@@ -47,8 +47,6 @@ module brk_feat #(
   localparam LOW_W = 20;
   localparam HIGH_W = SUM_W - LOW_W;
   localparam SHIFT_W = 5;
-  localparam TOTAL_W = 17;
-  localparam TOTAL9_W = 21;
   localparam S0P_W = 18;
   localparam S1_W = 24;
   localparam S2_W = 30;
@@ -223,18 +221,14 @@ module brk_feat #(
       .code (band1_code)
   );
 
-  reg  [        3:0] prep_valid_reg;
-  reg  [SHIFT_W-1:0] shift_reg;
-  reg                zero_reg;
-  reg  [TOTAL_W-1:0] total_reg;
-  reg                below_reg;
-  wire [  SUM_W-1:0] total_shifted;
-  reg  [SHIFT_W-1:0] total_length;
-
-  assign total_shifted = total_sum_reg >> shift_reg;
+  reg     [        3:0] prep_valid_reg;
+  reg     [SHIFT_W-1:0] shift_reg;
+  reg                   zero_reg;
+  reg                   below_reg;
+  reg     [SHIFT_W-1:0] total_length;
 
   // Find sh, the bit length of S0 / 2^17
-  integer length_bit;
+  integer               length_bit;
   always @(*) begin
     total_length = {SHIFT_W{1'b0}};
     for (length_bit = LENGTH_FIRST; length_bit < SUM_W; length_bit = length_bit + 1) begin
@@ -272,7 +266,6 @@ module brk_feat #(
       below_reg <= (total_code < column_floor_reg);
       shift_reg <= total_length;
     end
-    if (prep_valid_reg[2]) total_reg <= total_shifted[TOTAL_W-1:0];
   end
 
   // Column contexts, from the sums to the feature output
@@ -283,8 +276,7 @@ module brk_feat #(
   reg  [ CTX_DEPTH-1:0] ctx_below_reg;
   reg  [ CTX_DEPTH-1:0] ctx_zero_reg;
   reg  [   SHIFT_W-1:0] ctx_shift_reg     [0:CTX_DEPTH-1];
-  reg  [   TOTAL_W-1:0] ctx_total_reg     [0:CTX_DEPTH-1];
-  reg  [  TOTAL9_W-1:0] ctx_total9_reg    [0:CTX_DEPTH-1];
+  reg  [     SUM_W-1:0] ctx_total_reg     [0:CTX_DEPTH-1];
   reg  [    CTX_AW-1:0] ctx_wr_reg;
   reg  [    CTX_AW-1:0] ctx_issue_reg;
   reg  [    CTX_AW-1:0] ctx_retire_reg;
@@ -305,8 +297,7 @@ module brk_feat #(
       ctx_below_reg[ctx_wr_reg]      <= below_reg;
       ctx_zero_reg[ctx_wr_reg]       <= zero_reg;
       ctx_shift_reg[ctx_wr_reg]      <= shift_reg;
-      ctx_total_reg[ctx_wr_reg]      <= total_reg;
-      ctx_total9_reg[ctx_wr_reg]     <= {1'b0, total_reg, 3'd0} + {4'd0, total_reg};
+      ctx_total_reg[ctx_wr_reg]      <= total_sum_reg;
     end
   end
 
@@ -402,7 +393,6 @@ module brk_feat #(
       .in_velocity(tag_velocity_reg[1]),
       .in_shift   (ctx_shift_reg[arrive_ctx]),
       .in_total   (ctx_total_reg[arrive_ctx]),
-      .in_total9  (ctx_total9_reg[arrive_ctx]),
       .out_valid  (moments_valid),
       .out_sum0   (moments_sum0),
       .out_sum1   (moments_sum1),

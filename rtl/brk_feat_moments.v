@@ -9,8 +9,7 @@ module brk_feat_moments (
     input  wire [31:0] in_power,
     input  wire [ 6:0] in_velocity,
     input  wire [ 4:0] in_shift,
-    input  wire [16:0] in_total,
-    input  wire [20:0] in_total9,
+    input  wire [38:0] in_total,
     output wire        out_valid,
     output wire [17:0] out_sum0,
     output wire [23:0] out_sum1,
@@ -21,7 +20,11 @@ module brk_feat_moments (
 
   localparam Q_W = 17;
   localparam CUM_W = 18;
-  localparam TEN_W = 21;
+  localparam TOTAL_W = 39;
+  localparam WORD_W = 22;
+  localparam TOTAL_HIGH_W = TOTAL_W - WORD_W;
+  localparam TEN_HIGH_W = 14;
+  localparam NINE_HIGH_W = 21;
   localparam SUM1_W = 24;
   localparam PROD2_W = 30;
   localparam HALF_W = 15;
@@ -30,17 +33,19 @@ module brk_feat_moments (
   localparam PART2_W = 13 + Q_LOW_W;
   localparam [6:0] NO_ENVELOPE = 7'd63;
 
-  // Stage 1: shift the bin and square the velocity
-  reg            valid_1_reg;
-  reg            first_1_reg;
-  reg            last_1_reg;
-  reg  [Q_W-1:0] q_1_reg;
-  reg  [    6:0] velocity_1_reg;
-  reg  [   12:0] velocity_sq_1_reg;
-  reg  [   16:0] total_1_reg;
-  reg  [   20:0] total9_1_reg;
-  wire [   31:0] shifted;
-  wire [   12:0] velocity_wide;
+  // Stage 1: shift the bin, square the velocity and start ten times the bin
+  reg                valid_1_reg;
+  reg                first_1_reg;
+  reg                last_1_reg;
+  reg  [    Q_W-1:0] q_1_reg;
+  reg  [        6:0] velocity_1_reg;
+  reg  [       12:0] velocity_sq_1_reg;
+  reg  [   WORD_W:0] ten_low_1_reg;
+  reg  [       12:0] power_high_1_reg;
+  reg  [   WORD_W:0] nine_low_1_reg;
+  reg  [TOTAL_W-1:0] total_1_reg;
+  wire [       31:0] shifted;
+  wire [       12:0] velocity_wide;
 
   assign shifted       = in_power >> in_shift;
   assign velocity_wide = {{6{in_velocity[6]}}, in_velocity};
@@ -56,11 +61,17 @@ module brk_feat_moments (
     q_1_reg           <= shifted[Q_W-1:0];
     velocity_1_reg    <= in_velocity;
     velocity_sq_1_reg <= velocity_wide * velocity_wide;
+    ten_low_1_reg     <= {1'b0, in_power[18:0], 3'd0} + {1'b0, in_power[20:0], 1'b0};
+    power_high_1_reg  <= in_power[31:19];
+    nine_low_1_reg    <= {1'b0, in_total[18:0], 3'd0} + {1'b0, in_total[WORD_W-1:0]};
     total_1_reg       <= in_total;
-    total9_1_reg      <= in_total9;
   end
 
-  // Stage 2: running sum and weighted products
+  // Stage 2: running sum, weighted products and the low excess words
+  //
+  // The envelopes follow the exact excesses 10 C(v) - S0 and 10 C(v) - 9 S0 as
+  // 44-bit words split at bit 22. The high word runs one stage behind the low
+  // word and takes its carry, so that no adder is wider than 22 bits.
   reg                               valid_2_reg;
   reg                               first_2_reg;
   reg                               last_2_reg;
@@ -73,8 +84,23 @@ module brk_feat_moments (
   wire signed [                6:0] velocity_signed = $signed(velocity_1_reg);
   wire signed [          Q_LOW_W:0] q_low = $signed({1'b0, q_1_reg[Q_LOW_W-1:0]});
   wire signed [      Q_W-Q_LOW_W:0] q_high = $signed({1'b0, q_1_reg[Q_W-1:Q_LOW_W]});
-  reg         [               16:0] total_2_reg;
-  reg         [               20:0] total9_2_reg;
+  reg         [         WORD_W-1:0] excess10_low_2_reg;
+  reg         [         WORD_W-1:0] excess90_low_2_reg;
+  reg                               excess10_carry_2_reg;
+  reg                               excess90_carry_2_reg;
+  reg         [     TEN_HIGH_W-1:0] ten_high_2_reg;
+  reg         [    NINE_HIGH_W-1:0] nine_high_2_reg;
+  reg         [   TOTAL_HIGH_W-1:0] total_high_2_reg;
+  wire        [           WORD_W:0] excess10_low_next;
+  wire        [           WORD_W:0] excess90_low_next;
+
+  // Start each excess at minus the level, with the carry-in completing the negation
+  assign excess10_low_next = (first_1_reg ? {1'b0, ~total_1_reg[WORD_W-1:0]} :
+                                            {1'b0, excess10_low_2_reg}) +
+      {1'b0, ten_low_1_reg[WORD_W-1:0]} + {{WORD_W{1'b0}}, first_1_reg};
+  assign excess90_low_next = (first_1_reg ? {1'b0, ~nine_low_1_reg[WORD_W-1:0]} :
+                                            {1'b0, excess90_low_2_reg}) +
+      {1'b0, ten_low_1_reg[WORD_W-1:0]} + {{WORD_W{1'b0}}, first_1_reg};
 
   always @(posedge clk) begin
     if (!rst_n) valid_2_reg <= 1'b0;
@@ -85,7 +111,11 @@ module brk_feat_moments (
     first_2_reg <= first_1_reg;
     last_2_reg  <= last_1_reg;
     if (valid_1_reg) begin
-      cum_2_reg <= (first_1_reg ? {CUM_W{1'b0}} : cum_2_reg) + {1'b0, q_1_reg};
+      cum_2_reg            <= (first_1_reg ? {CUM_W{1'b0}} : cum_2_reg) + {1'b0, q_1_reg};
+      excess10_low_2_reg   <= excess10_low_next[WORD_W-1:0];
+      excess10_carry_2_reg <= excess10_low_next[WORD_W];
+      excess90_low_2_reg   <= excess90_low_next[WORD_W-1:0];
+      excess90_carry_2_reg <= excess90_low_next[WORD_W];
     end
     prod1_low_2_reg <= velocity_signed * q_low;
     prod1_high_2_reg <= velocity_signed * q_high;
@@ -93,11 +123,14 @@ module brk_feat_moments (
     prod2_high_2_reg <= {{(PROD2_W - Q_LOW_W - 13) {1'b0}}, velocity_sq_1_reg} *
         {{(PROD2_W - Q_W) {1'b0}}, q_1_reg[Q_W-1:Q_LOW_W]};
     velocity_2_reg <= velocity_1_reg;
-    total_2_reg <= total_1_reg;
-    total9_2_reg <= total9_1_reg;
+    ten_high_2_reg <= {1'b0, power_high_1_reg} + {3'd0, power_high_1_reg[12:2]} +
+        {{(TEN_HIGH_W - 1) {1'b0}}, ten_low_1_reg[WORD_W]};
+    nine_high_2_reg <= {1'b0, total_1_reg[TOTAL_W-1:19]} + {4'd0, total_1_reg[TOTAL_W-1:WORD_W]} +
+        {{(NINE_HIGH_W - 1) {1'b0}}, nine_low_1_reg[WORD_W]};
+    total_high_2_reg <= total_1_reg[TOTAL_W-1:WORD_W];
   end
 
-  // Join the halves of both products
+  // Join the product halves and the high excess words
   reg               valid_join_reg;
   reg               first_join_reg;
   reg               last_join_reg;
@@ -105,8 +138,8 @@ module brk_feat_moments (
   reg [ SUM1_W-1:0] prod1_join_reg;
   reg [PROD2_W-1:0] prod2_join_reg;
   reg [        6:0] velocity_join_reg;
-  reg [       16:0] total_join_reg;
-  reg [       20:0] total9_join_reg;
+  reg [ WORD_W-1:0] excess10_high_join_reg;
+  reg [ WORD_W-1:0] excess90_high_join_reg;
 
   always @(posedge clk) begin
     if (!rst_n) valid_join_reg <= 1'b0;
@@ -122,23 +155,30 @@ module brk_feat_moments (
     prod2_join_reg    <= {{(PROD2_W - PART2_W) {1'b0}}, prod2_low_2_reg} +
         {prod2_high_2_reg, {Q_LOW_W{1'b0}}};
     velocity_join_reg <= velocity_2_reg;
-    total_join_reg <= total_2_reg;
-    total9_join_reg <= total9_2_reg;
+    if (valid_2_reg) begin
+      excess10_high_join_reg <= (first_2_reg ? ~{{(WORD_W - TOTAL_HIGH_W) {1'b0}}, total_high_2_reg} :
+                                               excess10_high_join_reg) +
+          {{(WORD_W - TEN_HIGH_W) {1'b0}}, ten_high_2_reg} +
+          {{(WORD_W - 1) {1'b0}}, excess10_carry_2_reg};
+      excess90_high_join_reg <= (first_2_reg ? ~{{(WORD_W - NINE_HIGH_W) {1'b0}}, nine_high_2_reg} :
+                                               excess90_high_join_reg) +
+          {{(WORD_W - TEN_HIGH_W) {1'b0}}, ten_high_2_reg} +
+          {{(WORD_W - 1) {1'b0}}, excess90_carry_2_reg};
+    end
   end
 
-  // Stage 3: moment sums, the second split across a carry register
+  // Stage 3: moment sums, the second split across a carry register, and the crossings
   reg               valid_3_reg;
   reg               first_3_reg;
   reg               last_3_reg;
   reg  [ CUM_W-1:0] cum_3_reg;
-  reg  [ TEN_W-1:0] ten_3_reg;
+  reg               hit10_3_reg;
+  reg               hit90_3_reg;
   reg  [SUM1_W-1:0] sum1_3_reg;
   reg  [HALF_W-1:0] sum2_low_3_reg;
   reg  [HALF_W-1:0] sum2_high_3_reg;
   reg               sum2_carry_3_reg;
   reg  [       6:0] velocity_3_reg;
-  reg  [      16:0] total_3_reg;
-  reg  [      20:0] total9_3_reg;
   wire [  HALF_W:0] sum2_low_next;
 
   assign sum2_low_next = (first_join_reg ? {(HALF_W + 1) {1'b0}} : {1'b0, sum2_low_3_reg}) +
@@ -153,10 +193,9 @@ module brk_feat_moments (
     first_3_reg    <= first_join_reg;
     last_3_reg     <= last_join_reg;
     cum_3_reg      <= cum_join_reg;
-    ten_3_reg      <= {cum_join_reg, 3'd0} + {2'd0, cum_join_reg, 1'b0};
+    hit10_3_reg    <= ~excess10_high_join_reg[WORD_W-1];
+    hit90_3_reg    <= ~excess90_high_join_reg[WORD_W-1];
     velocity_3_reg <= velocity_join_reg;
-    total_3_reg    <= total_join_reg;
-    total9_3_reg   <= total9_join_reg;
     if (valid_join_reg) begin
       sum1_3_reg       <= (first_join_reg ? {SUM1_W{1'b0}} : sum1_3_reg) + prod1_join_reg;
       sum2_low_3_reg   <= sum2_low_next[HALF_W-1:0];
@@ -181,8 +220,8 @@ module brk_feat_moments (
   wire       hit10;
   wire       hit90;
 
-  assign hit10 = (ten_3_reg >= {4'd0, total_3_reg});
-  assign hit90 = (ten_3_reg >= total9_3_reg);
+  assign hit10 = hit10_3_reg;
+  assign hit90 = hit90_3_reg;
 
   always @(*) begin
     found10_next = first_3_reg ? hit10 : (found10_reg | hit10);

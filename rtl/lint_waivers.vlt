@@ -36,9 +36,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_square.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_angle.v" -match "*'beam_*'*"
 // SECOND D(a1) lies below 2^100, so the carry-out of its sum is zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_angle.v" -match "*'scaled_first'*"
-// After the shift by sh the total and every bin lie in 17 bits, so the upper
-// bits of the shifter are zero
-lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'total_shifted'*"
+// After the shift by sh every bin lies in 17 bits, so the upper bits of the
+// shifter are zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_moments.v" -match "*'shifted'*"
 // The mantissa is the nine bits below the leading one, the low bits of the shift
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_code.v" -match "*'normal'*"

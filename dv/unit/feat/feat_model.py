@@ -52,14 +52,13 @@ def column_features(power, scale, valid, band0, band1, floor):
     c16 = -c16 if s1 < 0 else c16
     out["c16"] = c16
     out["d16"] = min(65535, max(0, (16 * s2) // s0q - (c16 * c16) // 16))
-    total = s0 >> shift
     env10 = env90 = None
     running = 0
-    for v, x in zip(VELOCITIES, q):
-        running += x
-        if env10 is None and 10 * running >= total:
+    for v, p in zip(VELOCITIES, power):
+        running += p
+        if env10 is None and 10 * running >= s0:
             env10 = v
-        if env90 is None and 10 * running >= 9 * total:
+        if env90 is None and 10 * running >= 9 * s0:
             env90 = v
     out["env10"] = 63 if env10 is None else env10
     out["env90"] = 63 if env90 is None else env90
