@@ -151,9 +151,10 @@ Unit tests
 fixed seed with ``dv/unit/feat/gen_feat.py``, whose model is written from the
 specification. The columns are tone-like, random, sparse, single-bin at
 v = -64, v = 63 and elsewhere, all-zero, faint (below the floor), near full
-scale and invalid, with generation changes and band edges that are empty,
-cover everything or sit on -64 and 63. Column scales of -52, 30 and values
-between give some codes a negative level. The testbench writes each column in
+scale, near a level (one bin just short of the 10% or 90% level, then bins
+below 2^sh that reach it) and invalid, with generation changes and band edges
+that are empty, cover everything or sit on -64 and 63. Column scales of -52,
+30 and values between give some codes a negative level. The testbench writes each column in
 bit-reversed bin order as the column engine does, serves the reads from a
 ``brk_ram_1r1w``, applies random backpressure and compares every feature set,
 centroid and stream beat bit for bit. Columns missing from the stream must

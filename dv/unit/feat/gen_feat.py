@@ -53,7 +53,32 @@ def make_bins(rng, kind):
         for k in rng.sample(range(STFT_N), rng.randint(1, 6)):
             bins[k] = rng.randint(0, BIN_MAX)
         return bins
+    if kind == "near_level":
+        return near_level(rng)
     return [rng.randint(0, (1 << rng.randint(0, 32)) - 1) for _ in range(STFT_N)]
+
+
+def near_level(rng):
+    # One bin just short of the 10% or 90% level, then bins below 2^sh that
+    # reach it, so that the crossing depends on the low bits of every bin
+    count = rng.randint(10, 60)
+    reach = rng.randint(1, count)
+    small = rng.randint(1, (1 << 14) - 1)
+    large = rng.randint(1 << 30, BIN_MAX)
+    start = rng.randint(-64, 62 - count)
+    power = [0] * STFT_N
+    if rng.random() < 0.5:
+        near = (large + (count - 10 * reach + 5) * small) // 9
+        sequence = [near] + [small] * count + [large]
+    else:
+        near = (large + (10 * reach - 5 - 9 * count) * small) // 9
+        sequence = [large] + [small] * count + [near]
+    for offset, value in enumerate(sequence):
+        power[start + 64 + offset] = value
+    bins = [0] * STFT_N
+    for v in range(-64, 64):
+        bins[fft_bin(v)] = power[v + 64]
+    return bins
 
 
 def band_setting(rng):
@@ -81,7 +106,8 @@ def main():
     rng = random.Random(args.seed)
     args.out.mkdir(parents=True, exist_ok=True)
     model = FeatureModel(args.slots)
-    kinds = ["tone", "tone", "random", "zero", "faint", "full", "lowest", "highest", "single", "sparse"]
+    kinds = ["tone", "tone", "random", "zero", "faint", "full", "lowest", "highest", "single", "sparse",
+             "near_level"]
     generation = [rng.randint(0, 255) for _ in range(args.slots)]
     stimulus = [f"{args.hops} {args.slots}"]
     expected, cents, stream = [], [], []
