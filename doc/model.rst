@@ -74,6 +74,13 @@ header. It checks the following:
   a column whose ring is full and for the record of a valid column above the
   floor. A partly filled column is never valid, so it reports no features.
 
+``make model-envelope-margin`` runs the plant and the model on every case in
+``dv/tests/cases`` and compares the envelopes of each full column with
+float64 in the same way. It prints how many envelopes are off by 0, 1 or more
+bins, the largest error of the column's cumulative power and the smallest
+distance of the float64 cumulative power from a level where it crosses. It is
+not part of ``make test``.
+
 Case checks
 -----------
 
@@ -112,6 +119,9 @@ Self-tests
      - Energy codes of known values, the code 0 below the lowest level,
        their monotonicity in Q 2^g and their invariance when a factor of two
        moves between Q and g
+   * - ``envelope``
+     - Envelopes that are reached only through bins below 2^sh, single bins
+       at -64, 0 and 63, and flat columns at 200 random levels
    * - ``event``
      - Every row of the event table
    * - ``release``

@@ -8,3 +8,8 @@ TESTS += $(addprefix model-,$(MODEL_GROUPS))
 
 $(addprefix test-model-,$(MODEL_GROUPS)): test-model-%:
 	python3 dv/model/tests/selftest.py $*
+
+# Envelope margins of every committed case against float64 (not part of make test)
+.PHONY: model-envelope-margin
+model-envelope-margin:
+	python3 dv/model/envelope_margin.py
