@@ -51,22 +51,16 @@ other kind is not excused.
        are not laid out have no hold figure.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
-     - Where the cumulative power of a column stays within a few parts in
-       10^4 of the 10% or 90% level over several bins, the envelope from the
-       specification's truncated sums can land several bins from float64.
-       Seen only on partly filled columns, which report no features
-       (``large_trk_cross_unequal`` hop 9, 10 against 3; ``small_fall_entering``
-       hop 5, 46 against 44) when the accuracy check's feature comparison
-       was tried on them.
-   * - Envelope of a full column in the small crossing
-       (``test-top-trk-small-cross``)
-     - Failing test
-     - The RTL matches the model bit for bit. With the reset values of the
-       detection operating point, the column of hop 21, slot 0 gives a 90%
-       envelope of -14 bins against -16 from float64, where the target is one
-       bin. The cause has not been analysed yet. The envelope weakness of a
-       flat cumulative spectrum (above) is the likely one, and this is the
-       first full column on which it has been seen.
+     - The envelopes are found on exact sums of the column bins, so they
+       differ from float64 only through the bins' own error. Where the
+       cumulative power stays within that error of the 10% or 90% level over
+       two bins or more, an envelope can still land more than one bin from
+       float64. ``make model-envelope-margin`` measures this on the full
+       columns of every case in ``dv/tests/cases``: the bins moved the
+       cumulative power by up to 3.3 parts in 10^5 of the total, float64
+       crossed a level by as little as 1.8 parts in 10^5, and all 1,218
+       envelopes equalled float64. The smallest margin lies below the largest
+       error, so a case with a flatter cumulative power could miss.
    * - False alarms per 50 non-fall activities on the evaluation set
      - Missed target
      - ``make detect`` gave 3.3 in the small build and 23.8 in the large
