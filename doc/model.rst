@@ -207,6 +207,19 @@ The model fails, rather than guessing, in these cases:
   (``evt_stall_until``, ``spec_stall_until``). Drops while the sink is
   stalled are modelled. Random backpressure is taken to drain both FIFOs
   between hops, so it drops nothing.
+* A record or column whose drop under stall windows (``evt_stalls``,
+  ``spec_stalls``) depends on timing. The model bounds the fill of the FIFO
+  when an item's first beat is written: at most every beat kept since the
+  FIFO was last surely empty, and at least that less one beat for each cycle
+  outside the windows since then. A record enters in the 4S cycles from its
+  hop's release and a column from T_end(h) to the same end. The FIFO is
+  surely empty once the sink has been ready for as many cycles as it holds
+  beats, plus 16, after the last entry (four times as many plus 64 with
+  random backpressure), and a window edge may move the sink's ready by two
+  cycles. The item is kept when the upper bound leaves room for it and
+  dropped when the lower bound does not, and the model fails otherwise.
+  Stall windows are not modelled together with a stall until a cycle or a
+  reset.
 
 The model does not produce cycle timing beyond T_end(h), the release time and
 the status sampling cycle, except in a paced case. It does not model the

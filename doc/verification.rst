@@ -92,7 +92,9 @@ Scenario file
        ``spec_backpressure``, ``evt_stall_until``, ``spec_stall_until``,
        ``adc_idle x``, and ``paced`` for the model's read-out timing below
        the minimum spacing (``doc/model.rst``). A value ``{"reset": n}`` stands for the cycle n after
-       the reset.
+       the reset. ``evt_stalls`` and ``spec_stalls`` list stall windows of a
+       sink as pairs of positions (first cycle, cycle after the last), each
+       as in ``registers``.
    * - ``extra_ramps``
      - Ramps added to (or removed from) the end of the stimulus
    * - ``spacing_changes``
@@ -122,7 +124,8 @@ access phase in c, and must see ``pready`` high and ``pslverr`` low. Between
 sample sets ``adc_data`` carries random values, or X with ``adc_idle x``.
 
 The sinks are always ready unless the case asks for random backpressure (50%
-ready) or a stall until a cycle.
+ready), a stall until a cycle or stall windows. Outside its stall windows a
+sink is always ready, or ready at random with random backpressure.
 
 Scoreboards
 ~~~~~~~~~~~

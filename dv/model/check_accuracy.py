@@ -198,6 +198,9 @@ def check_column(column, fill, ring, hann, failures, records):
     # Reported features of a valid column above the floor
     if records is not None and column["valid"]:
         beats = records.get((column["run"], hop, slot))
+        if beats is None and (hop, slot) in records.get("dropped", ()):
+            records["skipped"] = records.get("skipped", 0) + 1
+            return
         if beats is None:
             failures.append(f"{name}: no record for a streamed column")
             return
@@ -235,6 +238,13 @@ def main_for(case_dir):
         print(f"accuracy: {len(columns)} columns from {case_dir}", flush=True)
         fills = fill_counts(columns, records, ring)
         by_key = None if records is None else {(r, h, s): b for r, h, s, b in records}
+
+        # A record that the model expects the FIFO to drop has no features to compare
+        expected = read_records(case_dir / "exp_records.txt")
+        if by_key is not None and expected is not None:
+            streamed = {(h, s) for _, h, s, _ in records}
+            listed = {(h, s) for _, h, s, _ in expected}
+            by_key["dropped"] = {(c["hop"], c["slot"]) for c in columns} - streamed - listed
         for column, fill in zip(columns, fills):
             check_column(column, fill, ring, hann, failures, by_key)
         partial = sum(1 for fill in fills if fill < 128)
@@ -242,6 +252,9 @@ def main_for(case_dir):
               f"on the {len(columns) - partial} with a full ring")
         if records is None:
             print("accuracy: act_records.txt absent, reported features not checked")
+        elif by_key.get("skipped"):
+            print(f"accuracy: reported features not checked on {by_key['skipped']} valid columns "
+                  f"whose records the model expects to be dropped")
     except ModelError as error:
         print(f"accuracy: FAIL: {error}")
         return 1

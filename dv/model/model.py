@@ -425,13 +425,79 @@ class Model:
             kept.append(keep)
         return kept
 
+    def _window_drops(self, items, capacity, windows, random, error):
+        """Drops under sink stall windows. items: (hop, first entry cycle, last entry cycle, beats).
+
+        The sink is ready outside the windows, every cycle or at random. An
+        item is kept or dropped only when every FIFO fill that the entry
+        times and the sink allow gives the same answer.
+        """
+        pairs = [int(v) for v in windows.split()]
+        windows = sorted(zip(pairs[0::2], pairs[1::2]))
+        for (first, end), (later, _) in zip(windows, windows[1:]):
+            if end > later:
+                raise ModelError(f"stall windows {first}:{end} and {later} overlap")
+        # The sink's ready follows a window edge within two cycles, and a
+        # drained FIFO takes a few more cycles to show it
+        edge, slack = 2, 16
+
+        # Count the cycles in which the sink may take a beat
+        def ready_cycles(low, high):
+            total = max(0, high - low)
+            for first, end in windows:
+                total -= max(0, min(end - edge, high) - max(first + edge, low))
+            return total
+
+        # Step past count ready cycles, as slow as the sink may be
+        def drained_by(cycle, count):
+            count = 4 * count + 64 if random else count + slack
+            for first, end in windows:
+                first, end = first - edge, end + edge
+                if end <= cycle:
+                    continue
+                if cycle + count <= first:
+                    break
+                count -= max(0, first - cycle)
+                cycle = end
+            return cycle + count
+
+        kept = []
+        ordinal = {}
+        empty_from = None
+        busy_low, busy_beats = 0, 0
+        for hop, low, high, beats in items:
+            ordinal[hop] = ordinal.get(hop, -1) + 1
+            if empty_from is None or low >= empty_from:
+                busy_low, busy_beats = low, 0
+            most = busy_beats
+            least = max(0, busy_beats - ready_cycles(busy_low, high))
+            if most + beats <= capacity:
+                keep = True
+            elif least + beats > capacity:
+                keep = False
+            else:
+                raise ModelError(f"hop {hop}: whether an item of {beats} beats fits the FIFO "
+                                 f"({least} to {most} beats held) depends on timing the "
+                                 f"specification does not fix")
+            if keep:
+                busy_beats += beats
+                empty_from = drained_by(high, busy_beats)
+            else:
+                # Every dropped item counts, so give each its own cycle
+                self.status.error(error, low + ordinal[hop])
+                self.log(f"hop {hop}: item {ordinal[hop]} of {beats} beats dropped ({error})")
+            kept.append(keep)
+        return kept
+
     def _drops(self):
         build = self.build
         tail = 4 * build.slots
         for key in self.options:
-            if key.endswith("_stall_until") and key not in ("evt_stall_until", "spec_stall_until"):
+            if (key.endswith("_stall_until") and key not in ("evt_stall_until", "spec_stall_until")
+                    or key.endswith("_stalls") and key not in ("evt_stalls", "spec_stalls")):
                 raise ModelError(f"case option {key} is not modelled")
-        if "evt_backpressure" in self.options or "spec_backpressure" in self.options:
+        if (("evt_backpressure" in self.options or "spec_backpressure" in self.options)
+                and not ("evt_stalls" in self.options or "spec_stalls" in self.options)):
             self.log("sink backpressure assumed to drain the FIFOs between hops (no drops)")
 
         # Items of the runs before a reset are lost with their FIFO when the sink
@@ -440,14 +506,23 @@ class Model:
         self.columns = self._after_reset(self.columns, "spec_stall_until")
 
         # Records enter at their release time, columns while the hop's decisions form
-        stall = int(self.options.get("evt_stall_until", -1))
         items = [(h, release, release + tail, 4) for h, release, end, _, _ in self.records]
-        kept = self._stream_drops(items, build.evt_fifo_beats, stall, "EVT_DROP")
+        kept = self._sink_drops("evt", items, build.evt_fifo_beats, "EVT_DROP")
         self.records = [r[:4] for r, k in zip(self.records, kept) if k]
-        stall = int(self.options.get("spec_stall_until", -1))
         items = [(h, end, release + tail, 130) for h, release, end, _, _ in self.columns]
-        kept = self._stream_drops(items, build.spec_fifo_beats, stall, "SPEC_DROP")
+        kept = self._sink_drops("spec", items, build.spec_fifo_beats, "SPEC_DROP")
         self.columns = [c[:4] for c, k in zip(self.columns, kept) if k]
+
+    def _sink_drops(self, sink, items, capacity, error):
+        stall = int(self.options.get(f"{sink}_stall_until", -1))
+        windows = self.options.get(f"{sink}_stalls")
+        if windows is None:
+            return self._stream_drops(items, capacity, stall, error)
+        if stall >= 0 or self.reset_at is not None:
+            raise ModelError(f"{sink}_stalls is not modelled together with a stall until a "
+                             f"cycle or a reset")
+        random = f"{sink}_backpressure" in self.options
+        return self._window_drops(items, capacity, windows, random, error)
 
     def _after_reset(self, items, stall_key):
         if self.reset_at is None or int(self.options.get(stall_key, -1)) <= self.reset_at:

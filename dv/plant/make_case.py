@@ -258,10 +258,17 @@ def main():
     flags = dict(spec.get("flags", {}))
     if reset_at is not None:
         flags["reset_at"] = reset_at
+    stall = 0
     for key, value in flags.items():
         if isinstance(value, dict):
             flags[key] = reset_at + value["reset"]
-    stall = max(int(flags.get("spec_stall_until", 0)), int(flags.get("evt_stall_until", 0)))
+        if key in ("evt_stalls", "spec_stalls"):
+            # Resolve each stall window, from its first cycle to the cycle after it
+            cycles = [resolve_cycle(at, schedule, spacing, tol, ramps_per_hop)
+                      for window in value for at in window]
+            stall = max([stall] + cycles)
+            flags[key] = " ".join(str(cycle) for cycle in cycles)
+    stall = max(stall, int(flags.get("spec_stall_until", 0)), int(flags.get("evt_stall_until", 0)))
     drain = 4 * slots * 130 * (4 if "spec_backpressure" in flags else 1)
     budget = spec.get("budget", max(end, stall) + 2 * decision_latency + drain + 20000)
     with open(args.out / "case.txt", "w") as handle:

@@ -103,6 +103,8 @@ module tb_rsp #(
   longint spec_stall_until = -1;
   int     evt_ready_pct = 100;
   int     spec_ready_pct = 100;
+  longint evt_stalls[$];
+  longint spec_stalls[$];
   bit     idle_x = 1'b0;
 
   // Stimulus queues
@@ -226,6 +228,15 @@ module tb_rsp #(
     while ($fgets(line, fd) > 0) begin
       words = split(trim(line));
       if (words.size() >= 2) settings[words[0]] = words[1];
+
+      // Read stall windows as pairs of first and end cycle
+      if (words.size() >= 3 && (words[0] == "evt_stalls" || words[0] == "spec_stalls")) begin
+        if (words.size() % 2 != 1) $fatal(1, "%s needs pairs of cycles", words[0]);
+        for (int i = 1; i < words.size(); i++) begin
+          if (words[0] == "evt_stalls") evt_stalls.push_back(words[i].atoi());
+          else spec_stalls.push_back(words[i].atoi());
+        end
+      end
     end
     $fclose(fd);
     budget = settings.exists("budget") ? settings["budget"].atoi() : 1000000;
@@ -335,8 +346,19 @@ module tb_rsp #(
 
   logic [2:0] post_reset_step = 3'd0;
 
-  function automatic bit ready_now(longint cycle, longint stall_until, int percent);
-    if (cycle < stall_until) return 1'b0;
+  function automatic bit in_stall(longint cycle, bit column);
+    if (column) begin
+      for (int i = 0; i + 1 < spec_stalls.size(); i += 2)
+        if (cycle >= spec_stalls[i] && cycle < spec_stalls[i+1]) return 1'b1;
+    end else begin
+      for (int i = 0; i + 1 < evt_stalls.size(); i += 2)
+        if (cycle >= evt_stalls[i] && cycle < evt_stalls[i+1]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit ready_now(longint cycle, longint stall_until, int percent, bit stalled);
+    if (cycle < stall_until || stalled) return 1'b0;
     if (percent >= 100) return 1'b1;
     return ($urandom_range(99) < percent);
   endfunction
@@ -422,8 +444,8 @@ module tb_rsp #(
     end
 
     // Sink readiness
-    evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct);
-    spec_tready <= ready_now(cycle, spec_stall_until, spec_ready_pct);
+    evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct, in_stall(cycle, 1'b0));
+    spec_tready <= ready_now(cycle, spec_stall_until, spec_ready_pct, in_stall(cycle, 1'b1));
   endtask
 
   // ------------------------------------------------------------------
