@@ -602,6 +602,44 @@ in ``doc/interface.rst``). The two cases around 2,761 cycles bracket it: at
 the minimum no chirp waits, and one cycle below it the first chirp of every
 hop does.
 
+Stress cases
+~~~~~~~~~~~~
+
+These tests meet several specified mechanisms at once, on draws from fixed
+seeds. ``dv/tests/make_stress_cases.py`` writes their case files and
+``dv/tb/stress.mk`` registers them. Run ``python3 dv/tests/make_stress_cases.py``
+to write the files again. Every output is compared with the model, as in the
+other top-level tests.
+
+The stall cases draw up to eight stall windows for each sink, of random
+length at random positions, with one of them long enough to overflow its
+FIFO. Between the windows the sinks are ready at random. Each seed was taken because the model could
+decide every item (``doc/model.rst``). Every delivered record and column
+must match, and ``ERR_STATUS`` and ``ERR_COUNT`` must show exactly the
+modelled drops. A partial item would shift every later column and record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-stall``
+     - 24
+     - 949,745
+     - Two walkers in manual slots, six record and eight column stalls.
+       Both records of hop 8 are dropped
+       (EVT_DROP count 2), and the columns of slot 1 of hop 2, both of hop 3
+       and slot 1 of hop 9 (SPEC_DROP count 4).
+   * - ``top-large-stress-stall``
+     - 12
+     - 1,121,257
+     - Three occupants and eight manual slots, four record and six column
+       stalls. The eight records of hop 4
+       are dropped (EVT_DROP count 8), and the columns of slot 7 of hop 1,
+       all of hop 2 and slot 7 of hop 7 (SPEC_DROP count 10).
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 

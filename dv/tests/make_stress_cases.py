@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+"""Write the top-level stress cases from fixed seeds"""
+
+import argparse
+import json
+import random
+from pathlib import Path
+
+CASES = Path(__file__).resolve().parent / "cases"
+RAMPS_PER_HOP = {"small": 16, "large": 32}
+SPACING = {"small": 2400, "large": 2800}
+
+WALKERS = [
+    {"name": "resident", "position": [0.0, 1.6], "heading": 80,
+     "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.8}]},
+    {"name": "visitor", "position": [-0.6, 3.0], "heading": 250,
+     "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 1.1}]},
+]
+
+LARGE_OCCUPANTS = [
+    {"name": "resident", "position": [0.3, 2.2], "heading": 60,
+     "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.9}]},
+    {"name": "carer", "position": [-1.2, 3.5], "heading": 200,
+     "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.6}]},
+    {"name": "sleeper", "position": [1.8, 3.0], "pose": "bed", "heading": 90},
+]
+
+
+def position(build, ramp, offset):
+    ramps = RAMPS_PER_HOP[build]
+    return {"hop": ramp // ramps, "ramp": ramp % ramps, "offset": offset}
+
+
+def stall_windows(rng, build, hops, long_hops, count):
+    """count stalls in random order, one of them long_hops hops long, at random gaps."""
+    ramps = RAMPS_PER_HOP[build]
+    lengths = [long_hops * ramps + rng.randrange(ramps)]
+    lengths += [rng.randint(2, 2 * ramps) for _ in range(count - 1)]
+    rng.shuffle(lengths)
+    windows = []
+    ramp = rng.randrange(ramps)
+    for length in lengths:
+        if ramp + length >= (hops - 1) * ramps:
+            break
+        windows.append([position(build, ramp, rng.randrange(SPACING[build])),
+                        position(build, ramp + length, rng.randrange(SPACING[build]))])
+        ramp += length + rng.randint(1, ramps + ramps // 2)
+    return windows
+
+
+def stall_case(build, seed, hops, evt_long, spec_long, windows):
+    rng = random.Random(seed)
+    case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build]}
+    if build == "small":
+        case["scene"] = {"room": "bathroom", "bodies": WALKERS}
+        case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 4}]
+    else:
+        case["scene"] = {"room": "bedroom", "bodies": LARGE_OCCUPANTS}
+        case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 8},
+                              {"slot": 2, "body": 2, "span": 8}]
+        extra = [(20, 4, 0), (140, 8, -3), (200, 8, 1), (60, 8, 3), (250, 8, -4)]
+        case["registers"] = [
+            {"name": f"SLOT_CFG{slot}",
+             "value": {"manual": 1, "range_start": start, "span": span, "angle": angle}}
+            for slot, (start, span, angle) in enumerate(extra, start=3)]
+    case["flags"] = {
+        "evt_backpressure": "random",
+        "spec_backpressure": "random",
+        "evt_stalls": stall_windows(rng, build, hops, evt_long, windows),
+        "spec_stalls": stall_windows(rng, build, hops, spec_long, windows),
+    }
+    return case
+
+
+FALLER = {"name": "faller", "position": [0.2, 1.4], "heading": 90,
+          "activities": [{"kind": "fall", "start": -0.985, "duration": 1.0,
+                          "direction": "forward"}]}
+
+# Thresholds set for the plant, as in the fall tests
+PLANT_SETTINGS = [
+    {"name": "CLUTTER", "value": 5},
+    {"name": "MOTION", "value": {"on": 0x7000, "off": 0x6E00}},
+    {"name": "STILL", "value": {"enter": 0x6C00, "exit": 0x7000}},
+    {"name": "STILL_HOPS", "value": 2},
+    {"name": "FALL", "value": {"swing": 15, "timeout": 20}},
+]
+
+
+def random_value(rng, name, build):
+    """A value for one register, now and then outside a field's range."""
+    half = 2 if build == "small" else 4
+    bins = 128 if build == "small" else 256
+    if name == "CLUTTER":
+        return rng.randint(3, 11)
+    if name == "FLOOR":
+        return rng.randint(0x5000, 0x7000)
+    if name == "MOTION":
+        on = rng.randint(0x6800, 0x7400)
+        return {"on": on, "off": on - rng.randint(0, 0x400)}
+    if name == "STILL":
+        enter = rng.randint(0x6400, 0x7000)
+        return {"enter": enter, "exit": enter + rng.randint(0, 0x800)}
+    if name == "BAND":
+        low0, low1 = rng.randint(-64, 0), rng.randint(-64, 0)
+        return {"band0_low": low0, "band0_high": low0 + rng.randint(0, 63),
+                "band1_low": low1, "band1_high": low1 + rng.randint(0, 63)}
+    if name == "FALL":
+        return {"swing": rng.randint(5, 30), "timeout": rng.randint(3, 20)}
+    if name == "STILL_HOPS":
+        return rng.randint(1, 4)
+    if name == "GAP_LIMIT":
+        return rng.randint(0, 20)
+    if name == "TRACK":
+        return {"track_en": int(rng.random() < 0.85), "max_det": rng.randint(0, 9),
+                "birth": rng.randint(0, 3), "death": rng.randint(1, 4),
+                "default_span": rng.randint(0, 9)}
+    if name == "CFAR":
+        return {"guard": rng.randint(0, 8), "train": rng.randint(0, 15),
+                "scale": rng.randint(16, 80)}
+    if name == "GATE":
+        return {"range": rng.randint(2, 12), "angle": rng.randint(0, 2)}
+    if name == "DETECT":
+        return {"min_range": rng.randint(2, 8), "peak": rng.randint(0, 8),
+                "second": rng.randint(0, 15)}
+    if name.startswith("SLOT_CFG"):
+        return {"manual": int(rng.random() < 0.8), "range_start": rng.randint(10, bins - 20),
+                "span": rng.randint(0, 9), "angle": rng.randint(-half - 1, half)}
+    raise ValueError(name)
+
+
+def writes_case(build, seed, hops, per_hop, manual_slots, tracked_slots):
+    """Registers rewritten at random cycles and around the load cycles."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build]}
+    if build == "small":
+        case["scene"] = {"room": "bathroom", "bodies": [WALKERS[1], FALLER]}
+        case["auto_slots"] = [{"slot": manual_slots[0], "body": 0, "span": 4}]
+    else:
+        case["scene"] = {"room": "bedroom", "bodies": LARGE_OCCUPANTS + [FALLER]}
+        case["auto_slots"] = [{"slot": slot, "body": index, "span": 6}
+                              for index, slot in enumerate(manual_slots[:4])]
+    registers = [{"name": "TRACK", "value": {"track_en": 1, "max_det": 4, "birth": 1,
+                                             "death": 2, "default_span": 6}}]
+    registers += PLANT_SETTINGS
+    names = ["CLUTTER", "FLOOR", "MOTION", "STILL", "BAND", "FALL", "STILL_HOPS",
+             "GAP_LIMIT", "TRACK", "CFAR", "GATE", "DETECT"]
+    names += [f"SLOT_CFG{slot}" for slot in manual_slots + manual_slots + tracked_slots]
+
+    # Scatter writes over each hop, and put some next to the load cycle
+    for hop in range(1, hops - 1):
+        for _ in range(per_hop):
+            name = rng.choice(names)
+            at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": rng.randrange(SPACING[build])}
+            registers.append({"at": at, "name": name, "value": random_value(rng, name, build)})
+        if rng.random() < 0.6:
+            for offset in sorted(rng.sample([-4, -2, 0, 2], rng.randint(1, 3))):
+                name = rng.choice(names)
+                registers.append({"at": {"load": hop + 1, "offset": offset}, "name": name,
+                                  "value": random_value(rng, name, build)})
+    case["registers"] = registers
+    return case
+
+
+CASE_MAKERS = {
+    "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
+    "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
+    "small_stress_writes": lambda: writes_case("small", 311, 20, 3, [1], [0]),
+    "large_stress_writes": lambda: writes_case("large", 312, 12, 4, [4, 5, 6, 7], [0, 1]),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", help="cases to write (all by default)")
+    args = parser.parse_args()
+    for name in args.names or CASE_MAKERS:
+        path = CASES / f"{name}.json"
+        path.write_text(json.dumps(CASE_MAKERS[name](), indent=2) + "\n")
+        print(f"stress cases: wrote {path.name}", flush=True)
+
+
+if __name__ == "__main__":
+    main()
