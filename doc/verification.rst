@@ -640,6 +640,40 @@ modelled drops. A partial item would shift every later column and record.
        are dropped (EVT_DROP count 8), and the columns of slot 7 of hop 1,
        all of hop 2 and slot 7 of hop 7 (SPEC_DROP count 10).
 
+The write cases set ``TRACK_EN`` and rewrite the shadowed registers at
+random cycles: ``CLUTTER``, ``FLOOR``, ``MOTION``, ``STILL``, ``BAND``,
+``FALL``, ``STILL_HOPS``, ``GAP_LIMIT``, ``TRACK``, ``CFAR``, ``GATE``,
+``DETECT`` and the ``SLOT_CFG`` of manual and tracked slots. Now and then a
+value lies outside its field's range, so it is stored clamped. Around the
+load cycle of most hops come one to three more writes, mostly to manual
+slots, whose range start shows in the slot's record. A write one cycle
+before the load cycle joins that load, and a write in it or after it joins
+the next one. A copy of the model that takes a write in the load cycle into
+that load, or leaves out a write one cycle before it, expects other records
+and ring samples in both cases (9 and 6 records of the small case, 11 and 6
+of the large case).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-writes``
+     - 20
+     - 793,025
+     - A walker in manual slot 1 and a fall with tracked slot 0, three
+       writes in every hop from 1 to 18 and 20 around load cycles. Slot 1
+       is moved eight times, left free twice and made manual again, and
+       slot 0 turns manual at hop 11, so the generations advance and the
+       rings start again.
+   * - ``top-large-stress-writes``
+     - 12
+     - 1,108,777
+     - Three occupants and a fall, manual slots 4 to 7 and tracked slots 0
+       to 3, four writes in every hop from 1 to 10 and 7 around load cycles
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 

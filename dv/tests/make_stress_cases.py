@@ -9,6 +9,7 @@ from pathlib import Path
 CASES = Path(__file__).resolve().parent / "cases"
 RAMPS_PER_HOP = {"small": 16, "large": 32}
 SPACING = {"small": 2400, "large": 2800}
+FIRST_STROBE = 64
 
 WALKERS = [
     {"name": "resident", "position": [0.0, 1.6], "heading": 80,
@@ -86,6 +87,11 @@ PLANT_SETTINGS = [
 ]
 
 
+# Writes around a load cycle: the load takes a write one cycle before it, and
+# the next load a write in it
+LOAD_OFFSETS = [[-1], [0], [-1, 1], [-2, 0], [-3, -1, 1], [-2, 0, 2]]
+
+
 def random_value(rng, name, build):
     """A value for one register, now and then outside a field's range."""
     half = 2 if build == "small" else 4
@@ -147,18 +153,73 @@ def writes_case(build, seed, hops, per_hop, manual_slots, tracked_slots):
              "GAP_LIMIT", "TRACK", "CFAR", "GATE", "DETECT"]
     names += [f"SLOT_CFG{slot}" for slot in manual_slots + manual_slots + tracked_slots]
 
+    # A manual slot's range start shows in its record, so a load write is seen
+    load_names = [f"SLOT_CFG{slot}" for slot in manual_slots] * 3 + names
+
     # Scatter writes over each hop, and put some next to the load cycle
     for hop in range(1, hops - 1):
         for _ in range(per_hop):
             name = rng.choice(names)
             at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": rng.randrange(SPACING[build])}
             registers.append({"at": at, "name": name, "value": random_value(rng, name, build)})
-        if rng.random() < 0.6:
-            for offset in sorted(rng.sample([-4, -2, 0, 2], rng.randint(1, 3))):
-                name = rng.choice(names)
+        if rng.random() < 0.7:
+            for offset in rng.choice(LOAD_OFFSETS):
+                name = rng.choice(load_names)
                 registers.append({"at": {"load": hop + 1, "offset": offset}, "name": name,
                                   "value": random_value(rng, name, build)})
     case["registers"] = registers
+    return case
+
+
+def random_fault(rng, build, ramp):
+    """One strobe or sample fault on a ramp."""
+    samples = 256 if build == "small" else 512
+    kind = rng.choice(["missing", "early", "early", "wrong_tx", "cut_short", "stop", "stray"])
+    if kind == "early":
+        # An early strobe within the tolerance is accepted
+        by = rng.randint(1, 15) if rng.random() < 0.3 else rng.randint(40, 1200)
+        return {"type": "early", "ramp": ramp, "by": by}
+    if kind == "cut_short":
+        return {"type": "cut_short", "ramp": ramp, "keep": rng.randrange(1, samples)}
+    if kind == "stop":
+        return {"type": "stop", "ramp": ramp, "keep": rng.randrange(samples),
+                "count": rng.randint(1, 3)}
+    if kind == "stray":
+        # Sample sets between the ramp's last sample and the next strobe
+        cycle = FIRST_STROBE + ramp * SPACING[build] + samples + rng.randint(20, 400)
+        return {"type": "stray", "cycle": cycle, "count": rng.randint(1, 8)}
+    return {"type": kind, "ramp": ramp}
+
+
+def strobes_case(build, seed, hops, per_hop):
+    """Strobe faults on random ramps, a hop ending in a gap and a restart, with live tracks."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build], "jitter": 6}
+    bodies = [WALKERS[0], WALKERS[1], FALLER] if build == "small" else LARGE_OCCUPANTS + [FALLER]
+    case["scene"] = {"room": "bathroom" if build == "small" else "bedroom", "bodies": bodies}
+    case["registers"] = [
+        {"name": "TRACK", "value": {"track_en": 1, "max_det": 8, "birth": 2, "death": 3,
+                                    "default_span": 6}},
+        {"name": "GATE", "value": {"range": 4, "angle": 1}},
+        {"name": "REANCHOR", "value": rng.randint(2, 4)},
+        {"name": "GAP_LIMIT", "value": 24},
+    ] + PLANT_SETTINGS
+
+    # Draw the faults hop by hop, apart from the hops of the restart and the closing gap
+    restart_hop = rng.randint(hops // 2, hops - 2)
+    gap_hop = rng.choice([hop for hop in range(1, hops - 1) if hop != restart_hop])
+    faults = []
+    for hop in range(1, hops - 1):
+        if hop == restart_hop:
+            continue
+        chosen = sorted(rng.sample(range(2, ramps - 2), per_hop))
+        faults += [random_fault(rng, build, hop * ramps + ramp) for ramp in chosen]
+    faults.append({"type": "missing", "ramp": (gap_hop + 1) * ramps - 1})
+    faults.append({"type": "restart", "ramp": restart_hop * ramps + rng.randrange(2, ramps - 2),
+                   "shift": rng.randint(300, 1400)})
+    case["faults"] = faults
+    case["extra_ramps"] = -1
     return case
 
 
@@ -166,7 +227,9 @@ CASE_MAKERS = {
     "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
     "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
     "small_stress_writes": lambda: writes_case("small", 311, 20, 3, [1], [0]),
-    "large_stress_writes": lambda: writes_case("large", 312, 12, 4, [4, 5, 6, 7], [0, 1]),
+    "small_stress_strobes": lambda: strobes_case("small", 321, 12, 3),
+    "large_stress_strobes": lambda: strobes_case("large", 322, 10, 4),
+    "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
 }
 
 
