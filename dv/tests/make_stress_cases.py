@@ -219,7 +219,35 @@ def strobes_case(build, seed, hops, per_hop):
     faults.append({"type": "restart", "ramp": restart_hop * ramps + rng.randrange(2, ramps - 2),
                    "shift": rng.randint(300, 1400)})
     case["faults"] = faults
-    case["extra_ramps"] = -1
+
+    # The re-anchoring skips one slot, and one more when the strobe's TX does not
+    # match, so drop as many ramps at the end to keep the hop count
+    case["extra_ramps"] = -1 if build == "small" else -2
+    return case
+
+
+def mixed_case(build, seed, hops):
+    """Register writes, strobe faults and sink stalls in one run."""
+    rng = random.Random(seed)
+    if build == "small":
+        case = writes_case(build, rng.randrange(1000), hops, 2, [1], [0])
+    else:
+        case = writes_case(build, rng.randrange(1000), hops, 3, [4, 5, 6, 7], [0, 1])
+    faults = strobes_case(build, rng.randrange(1000), hops, 2)
+    stalls = stall_case(build, rng.randrange(1000), hops, 9 if build == "small" else 3, 2, 6)
+    case["seed"] = seed
+    case["jitter"] = faults["jitter"]
+    case["faults"] = faults["faults"]
+    case["extra_ramps"] = faults["extra_ramps"]
+
+    # Cut only TX0 ramps short in the large build, because a TX1 ramp cut short
+    # by the next strobe is the known issue of large_stress_strobes
+    for fault in case["faults"]:
+        cut = fault["type"] == "cut_short" or fault["type"] == "stop" and fault["count"] == 1
+        if build == "large" and cut and fault["ramp"] % 2:
+            fault["ramp"] -= 1
+    case["registers"] += [write for write in faults["registers"] if write["name"] == "REANCHOR"]
+    case["flags"] = stalls["flags"]
     return case
 
 
@@ -229,6 +257,8 @@ CASE_MAKERS = {
     "small_stress_writes": lambda: writes_case("small", 311, 20, 3, [1], [0]),
     "small_stress_strobes": lambda: strobes_case("small", 321, 12, 3),
     "large_stress_strobes": lambda: strobes_case("large", 322, 10, 4),
+    "small_stress_mixed": lambda: mixed_case("small", 331, 24),
+    "large_stress_mixed": lambda: mixed_case("large", 332, 12),
     "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
 }
 
