@@ -35,6 +35,9 @@ The model writes its results into the same folder:
      - The ring sample of every slot for every slow-time sample
    * - ``exp_columns.txt``, ``exp_records.txt``
      - The spectrogram and record streams, beat by beat
+   * - ``exp_records_formed.txt``
+     - Every record formed, whether it reaches the sink or not, each line
+       led by 1 for a kept record and 0 for a dropped one
    * - ``exp_timing.txt``
      - T_end(h) of every completed hop
    * - ``exp_status.txt``
@@ -58,8 +61,8 @@ After a simulation you check the columns against float64 with::
 
 The check reads ``act_ring.txt`` and ``act_columns.txt`` (and
 ``act_records.txt`` if present). It rebuilds each column's input from the
-ring, derives the fill count from the generation in the column headers, and
-compares the column with SciPy's periodic Hann window and a float64 DFT. The
+ring, derives the fill count from the generation in the column headers and
+the records, and compares the column with SciPy's periodic Hann window and a float64 DFT. The
 exponent e is recomputed from the windowed samples of the ring, and the
 column shift is taken as s = g - 2e + 52 from the column scale g in the
 header. It checks the following:
@@ -73,6 +76,12 @@ header. It checks the following:
 * the centroid and both envelopes within one bin of the float64 values, for
   a column whose ring is full and for the record of a valid column above the
   floor. A partly filled column is never valid, so it reports no features.
+
+When the FIFOs drop items, the generations of the hops whose record and
+column were both dropped are taken from ``exp_records_formed.txt``, and the
+reported features of a valid column whose record the model expects to be
+dropped are not compared. The check prints how many such columns it left
+out.
 
 ``make model-envelope-margin`` runs the plant and the model on every case in
 ``dv/tests/cases`` and compares the envelopes of each full column with

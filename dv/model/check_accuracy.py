@@ -84,6 +84,27 @@ def read_records(path):
     return [(run, hop, slot, beats) for run, (hop, slot, beats) in zip(runs, rows)]
 
 
+def read_formed_records(path, ring):
+    """Every record the model formed, numbered by run as the ring is, and the dropped keys."""
+    if not path.exists():
+        return None, set()
+    rows = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        beats = [int(w, 16) for w in words[1:]]
+        if len(beats) != 4:
+            raise ModelError(f"{path}: record line with {len(beats)} beats")
+        rows.append((words[0] == "1", beats[0] & 0xFFFFFFFF, (beats[0] >> 32) & 0xF, beats))
+    if not rows:
+        return None, set()
+    runs = split_runs([(hop, slot) for _, hop, slot, _ in rows])
+    offset = max((run for run, _, _ in ring), default=0) - runs[-1]
+    formed = [(run + offset, hop, slot, beats) for run, (_, hop, slot, beats) in zip(runs, rows)]
+    dropped = {(run + offset, hop, slot) for run, (kept, hop, slot, _) in zip(runs, rows)
+               if not kept}
+    return formed, dropped
+
+
 def align_runs(ring, columns, records):
     """Number the runs of the streams from the last one.
 
@@ -132,7 +153,7 @@ def float_features(power):
     return centroid, env10, env90
 
 
-def check_column(column, fill, ring, hann, failures, records):
+def check_column(column, fill, ring, hann, failures, records, dropped=(), skipped=None):
     hop, slot, g = column["hop"], column["slot"], column["scale"]
     name = f"hop {hop} slot {slot}"
 
@@ -198,8 +219,8 @@ def check_column(column, fill, ring, hann, failures, records):
     # Reported features of a valid column above the floor
     if records is not None and column["valid"]:
         beats = records.get((column["run"], hop, slot))
-        if beats is None and (hop, slot) in records.get("dropped", ()):
-            records["skipped"] = records.get("skipped", 0) + 1
+        if beats is None and (column["run"], hop, slot) in dropped:
+            skipped.append(name)
             return
         if beats is None:
             failures.append(f"{name}: no record for a streamed column")
@@ -236,24 +257,21 @@ def main_for(case_dir):
         align_runs(ring, columns, records)
         hann = signal.get_window("hann", 128)
         print(f"accuracy: {len(columns)} columns from {case_dir}", flush=True)
-        fills = fill_counts(columns, records, ring)
-        by_key = None if records is None else {(r, h, s): b for r, h, s, b in records}
 
-        # A record that the model expects the FIFO to drop has no features to compare
-        expected = read_records(case_dir / "exp_records.txt")
-        if by_key is not None and expected is not None:
-            streamed = {(h, s) for _, h, s, _ in records}
-            listed = {(h, s) for _, h, s, _ in expected}
-            by_key["dropped"] = {(c["hop"], c["slot"]) for c in columns} - streamed - listed
+        # Records the model expects the FIFO to drop still give each hop's generations
+        formed, dropped = read_formed_records(case_dir / "exp_records_formed.txt", ring)
+        fills = fill_counts(columns, formed if formed else records, ring)
+        by_key = None if records is None else {(r, h, s): b for r, h, s, b in records}
+        skipped = []
         for column, fill in zip(columns, fills):
-            check_column(column, fill, ring, hann, failures, by_key)
+            check_column(column, fill, ring, hann, failures, by_key, dropped, skipped)
         partial = sum(1 for fill in fills if fill < 128)
         print(f"accuracy: Parseval and spectrum checked on {len(columns)} columns, features "
               f"on the {len(columns) - partial} with a full ring")
         if records is None:
             print("accuracy: act_records.txt absent, reported features not checked")
-        elif by_key.get("skipped"):
-            print(f"accuracy: reported features not checked on {by_key['skipped']} valid columns "
+        elif skipped:
+            print(f"accuracy: reported features not checked on {len(skipped)} valid columns "
                   f"whose records the model expects to be dropped")
     except ModelError as error:
         print(f"accuracy: FAIL: {error}")

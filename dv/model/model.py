@@ -508,6 +508,7 @@ class Model:
         # Records enter at their release time, columns while the hop's decisions form
         items = [(h, release, release + tail, 4) for h, release, end, _, _ in self.records]
         kept = self._sink_drops("evt", items, build.evt_fifo_beats, "EVT_DROP")
+        self.formed_records = [(r[3], k) for r, k in zip(self.records, kept)]
         self.records = [r[:4] for r, k in zip(self.records, kept) if k]
         items = [(h, end, release + tail, 130) for h, release, end, _, _ in self.columns]
         kept = self._sink_drops("spec", items, build.spec_fifo_beats, "SPEC_DROP")

@@ -63,6 +63,11 @@ def write_outputs(model, out):
                 [" ".join(hexw(b, 8) for b in item[-1]) for item in model.columns])
     write_lines(out / "exp_records.txt",
                 [" ".join(hexw(b, 16) for b in item[-1]) for item in model.records])
+
+    # Every record formed after the reset, dropped ones marked 0
+    write_lines(out / "exp_records_formed.txt",
+                [f"{int(kept)} " + " ".join(hexw(b, 16) for b in beats)
+                 for beats, kept in model.formed_records])
     lines = [f"ERR_STATUS {model.err_status:08x}"]
     lines += [f"ERR_COUNT {e} {model.err_counts[e]}" for e in range(len(ERR_NAMES))]
     lines.append(f"IRQ_STATUS {model.irq_status:08x}")
