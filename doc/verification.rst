@@ -705,6 +705,31 @@ the model, and so are the error counters.
        shifted by 1,262 cycles. Listed in the known issues: a TX1 ramp cut
        short by the next strobe makes the next TX0 chirp wait 92 cycles.
 
+The mixed cases put the three draws above into one run: register writes at
+random cycles and around load cycles, strobe faults with a restart, and
+stall windows on both sinks. In the large build the generator moves a cut
+short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
+``top-large-stress-strobes`` does not hide the other checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-mixed``
+     - 24
+     - 948,344
+     - 68 timed writes (24 around load cycles), 44 faults, six stall windows
+       on each sink: records of hop 18 and four columns dropped
+   * - ``top-large-stress-mixed``
+     - 12
+     - 1,116,784
+     - 49 timed writes (19 around load cycles), 20 faults (17 PAIR_GAP
+       samples), four stall windows on each sink: the records of hop 2 and
+       the columns of hop 4 dropped
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 

@@ -251,14 +251,43 @@ def mixed_case(build, seed, hops):
     return case
 
 
+def runs_case(build, seed, hops, stops):
+    """CTRL.ENABLE cleared and set again at random cycles, with stalled sinks."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    case = stall_case(build, rng.randrange(1000), hops, 4 if build == "small" else 2, 2, 6)
+    case["seed"] = seed
+    case["scene"]["bodies"] = case["scene"]["bodies"] + [FALLER]
+    case["registers"] = case.get("registers", []) + [
+        {"name": "TRACK", "value": {"track_en": 1, "max_det": 8, "birth": 1, "death": 2,
+                                    "default_span": 6}},
+    ] + PLANT_SETTINGS
+
+    # Stop in a random ramp of every few hops and start again up to two hops later
+    hop = 1
+    for _ in range(stops):
+        hop += rng.randint(1, 3)
+        if hop >= hops - 3:
+            break
+        at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": rng.randrange(SPACING[build])}
+        delay = rng.randint(SPACING[build] * 2, SPACING[build] * ramps * 2)
+        case["registers"].append({"at": at, "name": "CTRL", "value": 0})
+        case["registers"].append({"at": dict(at, offset=at["offset"] + delay), "name": "CTRL",
+                                  "value": 1})
+        hop += 2
+    return case
+
+
 CASE_MAKERS = {
     "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
     "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
     "small_stress_writes": lambda: writes_case("small", 311, 20, 3, [1], [0]),
     "small_stress_strobes": lambda: strobes_case("small", 321, 12, 3),
     "large_stress_strobes": lambda: strobes_case("large", 322, 10, 4),
-    "small_stress_mixed": lambda: mixed_case("small", 331, 24),
+    "small_stress_mixed": lambda: mixed_case("small", 333, 24),
     "large_stress_mixed": lambda: mixed_case("large", 332, 12),
+    "small_stress_runs": lambda: runs_case("small", 355, 24, 4),
+    "large_stress_runs": lambda: runs_case("large", 342, 14, 3),
     "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
 }
 
