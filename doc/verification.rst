@@ -709,7 +709,12 @@ The mixed cases put the three draws above into one run: register writes at
 random cycles and around load cycles, strobe faults with a restart, and
 stall windows on both sinks. In the large build the generator moves a cut
 short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
-``top-large-stress-strobes`` does not hide the other checks.
+``top-large-stress-strobes`` does not hide the other checks. The run cases
+clear ``CTRL.ENABLE`` in a random ramp and set it again 2 to 32 ramp
+spacings later, several times, with the tracker on a fall and walkers and
+stall windows across the stops. Records and columns of a stopped run stay
+in their FIFOs and must leave before those of the next run, and each new
+run must start with every generation advanced and its rings empty.
 
 .. list-table::
    :header-rows: 1
@@ -729,6 +734,15 @@ short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
      - 49 timed writes (19 around load cycles), 20 faults (17 PAIR_GAP
        samples), four stall windows on each sink: the records of hop 2 and
        the columns of hop 4 dropped
+   * - ``top-small-stress-runs``
+     - 24
+     - 949,745
+     - Four stops and starts, five runs of 2 to 8 hops, three columns
+       dropped
+   * - ``top-large-stress-runs``
+     - 14
+     - 1,300,457
+     - Three stops and starts, four runs of 1 to 3 hops, one column dropped
 
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
