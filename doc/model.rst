@@ -146,6 +146,12 @@ Self-tests
        detections from one range bin, birth, gated births, births refused
        near the run's earlier claims, following, holding, a held slot's
        pick inside its span, shadowing and death
+   * - ``stalls``
+     - Drops under sink stall windows worked by hand: a record FIFO filled
+       exactly, a FIFO drained after a window, a column FIFO that keeps
+       three columns, and the cases the model must refuse (an item entering
+       while a full FIFO may still drain, a window edge inside a column's
+       entry, overlapping windows)
    * - ``end-to-end``
      - Both builds on synthetic cases with manual slots, run time, the
        accuracy check on the model's own columns and its failure on a column

@@ -1,6 +1,6 @@
 # Reference model self-tests
 
-MODEL_GROUPS := fft parseval energy envelope event release timeline tracker end-to-end
+MODEL_GROUPS := fft parseval energy envelope event release timeline tracker stalls end-to-end
 
 TESTS += $(addprefix model-,$(MODEL_GROUPS))
 

@@ -24,6 +24,7 @@ from common import ModelError, column_window, range_window, rne, round_away, sig
 from fft import fft_fixed  # noqa: E402
 from ingest import ingest  # noqa: E402
 from model import Model  # noqa: E402
+from regs import StatusBits  # noqa: E402
 from rfft import range_profiles  # noqa: E402
 from run_model import write_outputs  # noqa: E402
 from timeline import Timeline  # noqa: E402
@@ -748,6 +749,54 @@ def test_tracker():
 
 # End to end
 
+def test_stalls():
+    step("drops under sink stall windows, worked by hand")
+
+    def drops(items, capacity, windows, random=False):
+        model = Model.__new__(Model)
+        model.status = StatusBits()
+        model.log = lambda text: None
+        kept = model._window_drops(items, capacity, windows, random, "EVT_DROP")
+        return kept, len(model.status.err_events.get(10, ()))
+
+    def undecided(items, capacity, windows, random=False):
+        try:
+            drops(items, capacity, windows, random)
+        except ModelError:
+            return True
+        return False
+
+    # Sixteen records of four beats fill 64 beats exactly, so the next four drop
+    records = [(i // 2, 2000 + 40 * (i // 2), 2032 + 40 * (i // 2), 4) for i in range(20)]
+    kept, count = drops(records, 64, "1000 100000")
+    check(kept == [True] * 16 + [False] * 4 and count == 4,
+          f"full record FIFO: kept {kept.count(True)}, {count} drops")
+
+    # The sink drains 64 beats within 64 + 16 cycles after the window
+    later = records[:16] + [(9, 50100, 50132, 4)]
+    kept, count = drops(later, 64, "1000 50000")
+    check(kept == [True] * 17 and count == 0, f"drained FIFO: kept {kept.count(True)}")
+    check(undecided(records[:16] + [(9, 50010, 50042, 4)], 64, "1000 50000"),
+          "a record entering while a full FIFO drains must be undecided")
+    kept, _ = drops(records[:15] + [(9, 50010, 50042, 4)], 64, "1000 50000")
+    check(kept == [True] * 16, "a record that fits even without a drain must be kept")
+
+    # Random backpressure needs four cycles a beat and 64 more
+    check(undecided(records[:16] + [(9, 50200, 50232, 4)], 64, "1000 50000", True),
+          "a random sink must not be taken as drained after 200 cycles")
+    kept, _ = drops(records[:16] + [(9, 50400, 50432, 4)], 64, "1000 50000", True)
+    check(kept == [True] * 17, "a random sink drains 64 beats within 320 cycles")
+
+    # Three columns of 130 beats fit 512 beats and the fourth and fifth drop
+    columns = [(h, 5000 + 3000 * h, 7000 + 3000 * h, 130) for h in range(5)]
+    kept, count = drops(columns, 512, "0 30000")
+    check(kept == [True] * 3 + [False] * 2 and count == 2, f"column FIFO: kept {kept}")
+
+    # A window edge inside a column's entry with the FIFO near full is undecided
+    check(undecided(columns[:4], 512, "0 15000"), "a column around a window end must be undecided")
+    check(undecided(columns[:2], 512, "0 6000 5500 9000"), "overlapping windows must be refused")
+
+
 def test_end_to_end():
     tmp = Path(tempfile.mkdtemp(prefix="model_e2e_"))
     for build, hops, slots_apb in (("small", 10, ["-1 200 00041201"]),
@@ -797,6 +846,7 @@ GROUPS = {
     "release": test_release,
     "timeline": test_timeline,
     "tracker": test_tracker,
+    "stalls": test_stalls,
     "end-to-end": test_end_to_end,
 }
 
