@@ -744,6 +744,28 @@ run must start with every generation advanced and its rings empty.
      - 1,300,457
      - Three stops and starts, four runs of 1 to 3 hops, one column dropped
 
+The timeline cases draw strobe faults as the strobe cases do and rewrite
+``RAMP_TOL`` (7 to the largest legal value) and ``REANCHOR`` (1 to 5, where
+1 is stored as 2) twice in every hop at random cycles. Whether an early
+strobe is accepted or stray, when a window closes on a missing strobe and
+when the restarted sequence re-anchors then depend on the value in force.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-timeline``
+     - 12
+     - 484,021
+     - 29 faults and 20 writes, ``RAMP_TOL`` from 16 to 921
+   * - ``top-large-stress-timeline``
+     - 10
+     - 924,851
+     - 23 faults and 16 writes, ``RAMP_TOL`` from 14 to 152
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 

@@ -226,6 +226,25 @@ def strobes_case(build, seed, hops, per_hop):
     return case
 
 
+def tx0_cuts_only(case):
+    """Cut only TX0 ramps short in the large build.
+
+    A TX1 ramp cut short by the next strobe is the known issue of
+    large_stress_strobes, so other cases move such a cut to the TX0 ramp
+    before it to keep their own checks.
+    """
+    restart = [fault["ramp"] for fault in case["faults"] if fault["type"] == "restart"]
+    for fault in case["faults"]:
+        cut = fault["type"] == "cut_short" or fault["type"] == "stop" and fault["count"] == 1
+        if case["build"] != "large" or not cut:
+            continue
+
+        # A restart starts the front end again at TX0
+        first = max([0] + [ramp for ramp in restart if ramp <= fault["ramp"]])
+        if (fault["ramp"] - first) % 2:
+            fault["ramp"] -= 1
+
+
 def mixed_case(build, seed, hops):
     """Register writes, strobe faults and sink stalls in one run."""
     rng = random.Random(seed)
@@ -239,13 +258,7 @@ def mixed_case(build, seed, hops):
     case["jitter"] = faults["jitter"]
     case["faults"] = faults["faults"]
     case["extra_ramps"] = faults["extra_ramps"]
-
-    # Cut only TX0 ramps short in the large build, because a TX1 ramp cut short
-    # by the next strobe is the known issue of large_stress_strobes
-    for fault in case["faults"]:
-        cut = fault["type"] == "cut_short" or fault["type"] == "stop" and fault["count"] == 1
-        if build == "large" and cut and fault["ramp"] % 2:
-            fault["ramp"] -= 1
+    tx0_cuts_only(case)
     case["registers"] += [write for write in faults["registers"] if write["name"] == "REANCHOR"]
     case["flags"] = stalls["flags"]
     return case
@@ -278,6 +291,62 @@ def runs_case(build, seed, hops, stops):
     return case
 
 
+def timeline_case(build, seed, hops, per_hop):
+    """Strobe faults while the tolerance and the re-anchoring length are rewritten."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    case = strobes_case(build, rng.randrange(1000), hops, per_hop)
+    case["seed"] = seed
+    tx0_cuts_only(case)
+
+    # Keep the tolerance below half the spacing less one ramp of samples
+    samples = 256 if build == "small" else 512
+    widest = SPACING[build] // 2 - samples - 1
+    for hop in range(1, hops - 1):
+        for _ in range(2):
+            at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": rng.randrange(SPACING[build])}
+            if rng.random() < 0.7:
+                value = rng.choice([rng.randint(7, 40), rng.randint(41, widest)])
+                case["registers"].append({"at": at, "name": "RAMP_TOL", "value": value})
+            else:
+                case["registers"].append({"at": at, "name": "REANCHOR", "value": rng.randint(1, 5)})
+    return case
+
+
+def coincide_case(build, seed, hops, per_hop):
+    """Strobes and sample sets that share a cycle, without jitter."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    samples = 256 if build == "small" else 512
+    spacing = SPACING[build]
+    case = stall_case(build, rng.randrange(1000), hops, 1, 1, 1)
+    case["seed"] = seed
+    del case["flags"]
+    faults = []
+    for hop in range(1, hops - 1):
+        for ramp in sorted(rng.sample(range(2, ramps - 2), per_hop)):
+            ramp += hop * ramps
+            strobe = FIRST_STROBE + ramp * spacing
+            kind = rng.randrange(4)
+            if kind == 0:
+                # A stray strobe on the last sample set of the ramp before
+                faults.append({"type": "early", "ramp": ramp, "by": spacing - samples})
+            elif kind == 1:
+                # A stray strobe a few sample sets before it
+                faults.append({"type": "early", "ramp": ramp,
+                               "by": spacing - samples + rng.randint(1, 4)})
+            elif kind == 2:
+                # A stray sample set with an accepted strobe
+                faults.append({"type": "stray", "cycle": strobe - rng.randint(0, 2),
+                               "count": rng.randint(1, 3)})
+            else:
+                # A sample set with the strobe of a ramp after a missing one
+                faults.append({"type": "missing", "ramp": ramp})
+                faults.append({"type": "stray", "cycle": strobe + spacing, "count": 1})
+    case["faults"] = faults
+    return case
+
+
 CASE_MAKERS = {
     "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
     "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
@@ -288,6 +357,10 @@ CASE_MAKERS = {
     "large_stress_mixed": lambda: mixed_case("large", 332, 12),
     "small_stress_runs": lambda: runs_case("small", 355, 24, 4),
     "large_stress_runs": lambda: runs_case("large", 342, 14, 3),
+    "small_stress_timeline": lambda: timeline_case("small", 351, 12, 3),
+    "large_stress_timeline": lambda: timeline_case("large", 352, 10, 3),
+    "small_stress_coincide": lambda: coincide_case("small", 361, 10, 3),
+    "large_stress_coincide": lambda: coincide_case("large", 362, 6, 4),
     "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
 }
 
