@@ -766,6 +766,38 @@ when the restarted sequence re-anchors then depend on the value in force.
      - 924,851
      - 23 faults and 16 writes, ``RAMP_TOL`` from 14 to 152
 
+The coincidence cases run without strobe jitter and put a strobe and a
+sample set into one cycle on random ramps: a stray strobe on the last
+sample set of the ramp before (which that sample set completes first), a
+stray strobe one to four sample sets earlier (which cuts that ramp short),
+stray sample sets up to the cycle of an accepted strobe (counted as STRAY,
+never part of the new ramp) and a sample set with the strobe that follows a
+missing one. A copy of the model that takes the strobe before the sample
+set expects other descriptors, channel vectors, ring samples and error
+counts in both cases (14 and 11 descriptors).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-coincide``
+     - 10
+     - 409,025
+     - Two walkers in manual slots over hops 1 to 8: four strobes on a
+       last sample set, seven a few sets earlier, six stray groups (three
+       of them on a strobe) and seven missing strobes with a sample set on
+       the next one
+   * - ``top-large-stress-coincide``
+     - 6
+     - 571,177
+     - Three occupants and eight manual slots over hops 1 to 4: six
+       strobes on a last sample set, two a few sets earlier, four stray
+       groups on a strobe and four missing strobes with a sample set on the
+       next one
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 
