@@ -676,7 +676,7 @@ of the large case).
 
 The strobe cases run the tracker (``TRACK_EN``, ``BIRTH`` 2, ``DEATH`` 3)
 on walkers and a fall while strobe faults are drawn on random ramps of every
-hop but the first and the last: missing, early by 1 to 15 cycles (accepted),
+hop but the first, the last and the hop of the restart: missing, early by 1 to 15 cycles (accepted),
 early by 40 to 1,200 cycles, wrong TX, cut short, a front end that stops for
 one to three ramps, and stray sample sets after a ramp. Strobe jitter is up
 to 6 cycles. One hop ends with a missing ramp, so the tracker skips it, and
@@ -695,14 +695,15 @@ the model, and so are the error counters.
    * - ``top-small-stress-strobes``
      - 12
      - 484,684
-     - Two walkers and a fall, three faults in every hop from 1 to 10, hop
-       3 ending in a gap, a restart at ramp 150 shifted by 1,261 cycles
+     - Two walkers and a fall, three faults in every hop from 1 to 10 but
+       hop 9, hop 3 ending in a gap, a restart at ramp 150 (hop 9) shifted
+       by 1,261 cycles
    * - ``top-large-stress-strobes``
      - 10
      - 925,244
-     - Three occupants and a fall, four faults in every hop from 1 to 8
+     - Three occupants and a fall, four faults in every hop from 1 to 7
        (17 PAIR_GAP samples), hop 2 ending in a gap, a restart at ramp 276
-       shifted by 1,262 cycles. Listed in the known issues: a TX1 ramp cut
+       (hop 8) shifted by 1,262 cycles. Listed in the known issues: a TX1 ramp cut
        short by the next strobe makes the next TX0 chirp wait 92 cycles.
 
 The mixed cases put the three draws above into one run: register writes at
