@@ -799,6 +799,36 @@ counts in both cases (14 and 11 descriptors).
        groups on a strobe and four missing strobes with a sample set on the
        next one
 
+The status cases draw strobe faults as above, without the restart, and add
+two bursts of 80,000 stray sample sets, each enough to saturate the STRAY
+counter at 65,535. Between the bursts every ``ERR_STATUS`` bit is cleared.
+In ramps with no fault next to them, and never in the first three ramps of
+a hop where the records are released, ``ERR_STATUS`` and ``IRQ_STATUS`` are
+cleared with random bit masks and ``IRQ_ENABLE`` is rewritten. Each such
+write lies at least 2,300 cycles from every error and interrupt event of the
+model, so it does not rest on the cycle in which a bit is set. The final
+status must show the counts since each counter's last clear, STRAY held at
+65,535 (a counter that wraps reads another value), and ``irq`` must follow
+the final status and enables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-status``
+     - 14
+     - 562,626
+     - 23 faults and 36 status writes (16 ``ERR_STATUS``, 12
+       ``IRQ_STATUS``, 8 ``IRQ_ENABLE``)
+   * - ``top-large-stress-status``
+     - 10
+     - 929,572
+     - 22 faults and 25 status writes (10 ``ERR_STATUS``, 7
+       ``IRQ_STATUS``, 8 ``IRQ_ENABLE``)
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 

@@ -347,6 +347,55 @@ def coincide_case(build, seed, hops, per_hop):
     return case
 
 
+def status_case(build, seed, hops, per_hop):
+    """Status clears and interrupt enables written between faults, and a saturated counter."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    spacing = SPACING[build]
+    samples = 256 if build == "small" else 512
+    case = strobes_case(build, rng.randrange(1000), hops, per_hop)
+    case["seed"] = seed
+    faults = [fault for fault in case["faults"] if fault["type"] != "restart"]
+    case["extra_ramps"] = 0
+    tx0_cuts_only(dict(case, faults=faults))
+
+    # Two bursts of stray sample sets, each long enough to saturate STRAY
+    burst = 80000
+    first = FIRST_STROBE + (2 * ramps + 4) * spacing + samples + 20
+    second = FIRST_STROBE + ((hops - 4) * ramps + 4) * spacing + samples + 20
+    faults += [{"type": "stray", "cycle": first, "count": burst},
+               {"type": "stray", "cycle": second, "count": burst}]
+    case["faults"] = faults
+
+    # Write only in ramps with no fault and no stray set next to them, and clear of
+    # the releases at the start of a hop
+    busy = set()
+    for fault in faults:
+        if fault["type"] == "stray":
+            low = (fault["cycle"] - FIRST_STROBE) // spacing
+            high = (fault["cycle"] + fault["count"] - FIRST_STROBE) // spacing
+            busy.update(range(low - 1, high + 2))
+        else:
+            busy.update(range(fault["ramp"] - 1, fault["ramp"] + fault.get("count", 1) + 1))
+    quiet = [ramp for ramp in range(ramps, (hops - 1) * ramps)
+             if ramp not in busy and ramp % ramps > 2]
+    after_first = [ramp for ramp in quiet if first + burst < FIRST_STROBE + ramp * spacing < second]
+    chosen = set(rng.sample(quiet, min(len(quiet), 3 * (hops - 2)))) | {after_first[0]}
+    for ramp in sorted(chosen):
+        at = {"hop": ramp // ramps, "ramp": ramp % ramps, "offset": rng.randint(100, 400)}
+        if ramp == after_first[0]:
+            case["registers"].append({"at": at, "name": "ERR_STATUS", "value": 0xFFF})
+            continue
+        name = rng.choice(["ERR_STATUS", "ERR_STATUS", "IRQ_STATUS", "IRQ_ENABLE"])
+        value = rng.randrange(1 << 12) if name == "ERR_STATUS" else rng.randrange(16)
+
+        # Leave the second burst's count standing to the end
+        if name == "ERR_STATUS" and FIRST_STROBE + ramp * spacing > second:
+            value &= ~(1 << 5)
+        case["registers"].append({"at": at, "name": name, "value": value})
+    return case
+
+
 CASE_MAKERS = {
     "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
     "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
@@ -361,6 +410,8 @@ CASE_MAKERS = {
     "large_stress_timeline": lambda: timeline_case("large", 352, 10, 3),
     "small_stress_coincide": lambda: coincide_case("small", 361, 10, 3),
     "large_stress_coincide": lambda: coincide_case("large", 362, 6, 4),
+    "small_stress_status": lambda: status_case("small", 371, 14, 2),
+    "large_stress_status": lambda: status_case("large", 372, 10, 3),
     "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
 }
 
