@@ -638,8 +638,10 @@ module tb_rsp #(
       errors++;
     end
 
-    // Hop power of the previous hop is final once a new hop shows up
-    if (hp_open && hop != hp_hop) emit_hop_power();
+    // Hop power of the previous hop is final once a new hop shows up. A run
+    // restarted after a stop can repeat the hop number, so a first ramp also
+    // closes it.
+    if (hp_open && (hop != hp_hop || first)) emit_hop_power();
     if (!hp_open) begin
       hp_open = 1'b1;
       hp_hop = hop;
