@@ -711,8 +711,8 @@ random cycles and around load cycles, strobe faults with a restart, and
 stall windows on both sinks. In the large build the generator moves a cut
 short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
 ``top-large-stress-strobes`` does not hide the other checks. The run cases
-clear ``CTRL.ENABLE`` in a random ramp and set it again 2 to 32 ramp
-spacings later, several times, with the tracker on a fall and walkers and
+clear ``CTRL.ENABLE`` in a random ramp, every other time inside an
+acquisition, and set it again 2 to 32 ramp spacings later, several times, with the tracker on a fall and walkers and
 stall windows across the stops. Records and columns of a stopped run stay
 in their FIFOs and must leave before those of the next run, and each new
 run must start with every generation advanced and its rings empty.
@@ -738,12 +738,14 @@ run must start with every generation advanced and its rings empty.
    * - ``top-small-stress-runs``
      - 24
      - 949,745
-     - Four stops and starts, five runs of 2 to 8 hops, three columns
-       dropped
+     - Four stops and starts (three in an acquisition), five runs of 1 to
+       8 hops, two columns dropped. The fourth run ends after hop 0, so the
+       fifth repeats its hop number.
    * - ``top-large-stress-runs``
      - 14
      - 1,300,457
-     - Three stops and starts, four runs of 1 to 3 hops, one column dropped
+     - Three stops and starts, each in an acquisition, four runs of 1 to 3
+       hops, one column dropped
 
 The timeline cases draw strobe faults as the strobe cases do and rewrite
 ``RAMP_TOL`` (7 to the largest legal value) and ``REANCHOR`` (1 to 5, where

@@ -282,7 +282,10 @@ def runs_case(build, seed, hops, stops):
         hop += rng.randint(1, 3)
         if hop >= hops - 3:
             break
-        at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": rng.randrange(SPACING[build])}
+        # Stop every other time in the middle of an acquisition
+        samples = 256 if build == "small" else 512
+        offset = rng.randrange(SPACING[build]) if rng.random() < 0.5 else rng.randint(2, samples - 1)
+        at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": offset}
         delay = rng.randint(SPACING[build] * 2, SPACING[build] * ramps * 2)
         case["registers"].append({"at": at, "name": "CTRL", "value": 0})
         case["registers"].append({"at": dict(at, offset=at["offset"] + delay), "name": "CTRL",
