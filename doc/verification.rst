@@ -711,9 +711,10 @@ random cycles and around load cycles, strobe faults with a restart, and
 stall windows on both sinks. In the large build the generator moves a cut
 short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
 ``top-large-stress-strobes`` does not hide the other checks. The run cases
-clear ``CTRL.ENABLE`` in a random ramp, every other time inside an
-acquisition, and set it again 2 to 32 ramp spacings later, several times, with the tracker on a fall and walkers and
-stall windows across the stops. Records and columns of a stopped run stay
+clear ``CTRL.ENABLE`` in a random ramp, at random half of the time inside
+an acquisition, and set it again 2 to 32 ramp spacings later, several
+times, with the tracker on a fall and walkers and stall windows across the
+stops. Records and columns of a stopped run stay
 in their FIFOs and must leave before those of the next run, and each new
 run must start with every generation advanced and its rings empty.
 

@@ -282,7 +282,7 @@ def runs_case(build, seed, hops, stops):
         hop += rng.randint(1, 3)
         if hop >= hops - 3:
             break
-        # Stop every other time in the middle of an acquisition
+        # Stop half of the time in the middle of an acquisition
         samples = 256 if build == "small" else 512
         offset = rng.randrange(SPACING[build]) if rng.random() < 0.5 else rng.randint(2, samples - 1)
         at = {"hop": hop, "ramp": rng.randrange(ramps), "offset": offset}
