@@ -753,6 +753,7 @@ The timeline cases draw strobe faults as the strobe cases do and rewrite
 1 is stored as 2) twice in every hop at random cycles. Whether an early
 strobe is accepted or stray, when a window closes on a missing strobe and
 when the restarted sequence re-anchors then depend on the value in force.
+As in the mixed cases, only TX0 ramps are cut short in the large build.
 
 .. list-table::
    :header-rows: 1
@@ -802,9 +803,9 @@ counts in both cases (14 and 11 descriptors).
        groups on a strobe and four missing strobes with a sample set on the
        next one
 
-The status cases draw strobe faults as above, without the restart, and add
-two bursts of 80,000 stray sample sets, each enough to saturate the STRAY
-counter at 65,535. Between the bursts every ``ERR_STATUS`` bit is cleared.
+The status cases draw strobe faults as the timeline cases do, without the
+restart, and add two bursts of 80,000 stray sample sets, each enough to
+saturate the STRAY counter at 65,535. Between the bursts every ``ERR_STATUS`` bit is cleared.
 In ramps with no fault next to them, and never in the first three ramps of
 a hop where the records are released, ``ERR_STATUS`` and ``IRQ_STATUS`` are
 cleared with random bit masks and ``IRQ_ENABLE`` is rewritten. Each such
