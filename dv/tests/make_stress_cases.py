@@ -50,6 +50,7 @@ def stall_windows(rng, build, hops, long_hops, count):
 
 
 def stall_case(build, seed, hops, evt_long, spec_long, windows):
+    """Occupants in manual slots, and random stall windows on both sinks."""
     rng = random.Random(seed)
     case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build]}
     if build == "small":
