@@ -609,7 +609,8 @@ These tests meet several specified mechanisms at once, on draws from fixed
 seeds. ``dv/tests/make_stress_cases.py`` writes their case files and
 ``dv/tb/stress.mk`` registers them. Run ``python3 dv/tests/make_stress_cases.py``
 to write the files again. Every output is compared with the model, as in the
-other top-level tests.
+other top-level tests. Run one at a time on the shared machine, each took 13
+to 39 s.
 
 The stall cases draw up to eight stall windows for each sink, of random
 length at random positions, with one of them long enough to overflow its
