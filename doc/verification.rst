@@ -834,6 +834,34 @@ the final status and enables.
      - 22 faults and 25 status writes (10 ``ERR_STATUS``, 7
        ``IRQ_STATUS``, 8 ``IRQ_ENABLE``)
 
+The alarm cases follow a forward fall in manual slot 0 with the fall
+thresholds of the tests above, while ``TRACK_EN`` stays set and every other
+slot, ``TRACK``, ``CFAR``, ``GATE``, ``DETECT``, ``BAND`` and ``GAP_LIMIT``
+are rewritten at random cycles and around load cycles. None of these
+changes slot 0's column or events, so its candidate and alarm must come at
+the same hops as without the writes (a model run without them gives the
+same event states), with the CANDIDATE and ALARM interrupts, while the other slots move, die and are born with new
+generations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stress-alarm``
+     - 16
+     - 639,425
+     - A walker beside the fall, 47 timed writes (19 around load cycles).
+       Candidate at hop 8, alarm at hop 12, and eight generations of slot 1.
+   * - ``top-large-stress-alarm``
+     - 18
+     - 1,646,377
+     - Two other occupants, 72 timed writes (24 around load cycles).
+       Candidate at hop 8, alarm at hop 15, and 5 to 10 generations of each
+       of slots 1 to 7.
+
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
 

@@ -400,6 +400,40 @@ def status_case(build, seed, hops, per_hop):
     return case
 
 
+def alarm_case(build, seed, hops, per_hop):
+    """A fall in manual slot 0 reaches the alarm while the other slots and the
+    registers that leave its events alone are rewritten."""
+    rng = random.Random(seed)
+    ramps = RAMPS_PER_HOP[build]
+    slots = 2 if build == "small" else 8
+    faller = {"name": "faller", "position": [0.1, 1.3], "heading": 90,
+              "activities": [{"kind": "fall", "start": -0.977, "duration": 1.0,
+                              "direction": "forward"}]}
+    bodies = [faller, WALKERS[0]] if build == "small" else [faller] + LARGE_OCCUPANTS[1:]
+    case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build],
+            "scene": {"room": "bathroom" if build == "small" else "bedroom", "bodies": bodies},
+            "auto_slots": [{"slot": 0, "body": 0, "span": 8}]}
+    case["registers"] = [{"name": "TRACK", "value": {"track_en": 1, "max_det": 4, "birth": 1,
+                                                     "death": 2, "default_span": 6}}]
+    case["registers"] += PLANT_SETTINGS
+    names = ["TRACK", "CFAR", "GATE", "DETECT", "BAND", "GAP_LIMIT"]
+    names += [f"SLOT_CFG{slot}" for slot in range(1, slots)] * 2
+    for hop in range(1, hops - 1):
+        writes = [{"hop": hop, "ramp": rng.randrange(ramps), "offset": rng.randrange(SPACING[build])}
+                  for _ in range(per_hop)]
+        if rng.random() < 0.7:
+            writes += [{"load": hop + 1, "offset": offset} for offset in rng.choice(LOAD_OFFSETS)]
+        for at in writes:
+            name = rng.choice(names)
+            value = random_value(rng, name, build)
+            if name == "TRACK":
+                value["track_en"] = 1
+            if name == "GAP_LIMIT":
+                value = rng.randint(1, 20)
+            case["registers"].append({"at": at, "name": name, "value": value})
+    return case
+
+
 CASE_MAKERS = {
     "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
     "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
@@ -416,6 +450,8 @@ CASE_MAKERS = {
     "large_stress_coincide": lambda: coincide_case("large", 362, 6, 4),
     "small_stress_status": lambda: status_case("small", 371, 14, 2),
     "large_stress_status": lambda: status_case("large", 372, 10, 3),
+    "small_stress_alarm": lambda: alarm_case("small", 381, 16, 2),
+    "large_stress_alarm": lambda: alarm_case("large", 382, 18, 3),
     "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
 }
 
