@@ -606,16 +606,19 @@ Stress cases
 ~~~~~~~~~~~~
 
 These tests meet several specified mechanisms at once, on draws from fixed
-seeds. ``dv/tests/make_stress_cases.py`` writes their case files and
-``dv/tb/stress.mk`` registers them. Run ``python3 dv/tests/make_stress_cases.py``
-to write the files again. Every output is compared with the model, as in the
-other top-level tests. Run one at a time on the shared machine, each took 13
-to 39 s.
+seeds. ``dv/tests/make_stress_cases.py`` writes their case files, and
+running it again writes the same files. ``dv/tb/stress.mk`` registers them.
+Every output is compared with the model, as in the other top-level tests.
+Some seeds were taken after others had been tried: for the stall and run
+cases one where the model could decide every item, for the large write case
+one where both changed copies of the model below differ, and for the small
+mixed case one with more drops. Run one at a time on the shared machine,
+each took 13 to 48 s.
 
 The stall cases draw up to eight stall windows for each sink, of random
 length at random positions, with one of them long enough to overflow its
-FIFO. Between the windows the sinks are ready at random. Each seed was taken because the model could
-decide every item (``doc/model.rst``). Every delivered record and column
+FIFO. Between the windows the sinks are ready at random. The model decides
+every drop as ``doc/model.rst`` describes. Every delivered record and column
 must match, and ``ERR_STATUS`` and ``ERR_COUNT`` must show exactly the
 modelled drops. A partial item would shift every later column and record.
 
@@ -629,17 +632,17 @@ modelled drops. A partial item would shift every later column and record.
    * - ``top-small-stress-stall``
      - 24
      - 949,745
-     - Two walkers in manual slots, six record and eight column stalls.
-       Both records of hop 8 are dropped
-       (EVT_DROP count 2), and the columns of slot 1 of hop 2, both of hop 3
-       and slot 1 of hop 9 (SPEC_DROP count 4).
+     - Two walkers in manual slots, six record and eight column stalls. Both
+       records of hop 8 are dropped (EVT_DROP count 2), and the columns of
+       slot 1 of hop 2, both of hop 3 and slot 1 of hop 9 (SPEC_DROP count
+       4).
    * - ``top-large-stress-stall``
      - 12
      - 1,121,257
      - Three occupants and eight manual slots, four record and six column
-       stalls. The eight records of hop 4
-       are dropped (EVT_DROP count 8), and the columns of slot 7 of hop 1,
-       all of hop 2 and slot 7 of hop 7 (SPEC_DROP count 10).
+       stalls. The eight records of hop 4 are dropped (EVT_DROP count 8),
+       and the columns of slot 7 of hop 1, all of hop 2 and slot 7 of hop 7
+       (SPEC_DROP count 10).
 
 The write cases set ``TRACK_EN`` and rewrite the shadowed registers at
 random cycles: ``CLUTTER``, ``FLOOR``, ``MOTION``, ``STILL``, ``BAND``,
@@ -665,26 +668,26 @@ of the large case).
      - 20
      - 793,025
      - A walker in manual slot 1 and a fall with tracked slot 0, three
-       writes in every hop from 1 to 18 and 20 around load cycles. Slot 1
-       is moved eight times, left free twice and made manual again, and
-       slot 0 turns manual at hop 11, so the generations advance and the
-       rings start again.
+       writes in every hop from 1 to 18 and 20 around load cycles. Slot 1 is
+       moved eight times, left free twice and made manual again, and slot 0
+       turns manual at hop 11, so the generations advance and the rings
+       start again.
    * - ``top-large-stress-writes``
      - 12
      - 1,108,777
      - Three occupants and a fall, manual slots 4 to 7 and tracked slots 0
        to 3, four writes in every hop from 1 to 10 and 7 around load cycles
 
-The strobe cases run the tracker (``TRACK_EN``, ``BIRTH`` 2, ``DEATH`` 3)
-on walkers and a fall while strobe faults are drawn on random ramps of every
-hop but the first, the last and the hop of the restart: missing, early by 1 to 15 cycles (accepted),
-early by 40 to 1,200 cycles, wrong TX, cut short, a front end that stops for
-one to three ramps, and stray sample sets after a ramp. Strobe jitter is up
-to 6 cycles. One hop ends with a missing ramp, so the tracker skips it, and
-in a later hop the ramp sequence restarts 300 to 1,400 cycles late and
-re-anchors after ``REANCHOR`` (2 to 4) stray strobes. ``GAP_LIMIT`` is 24.
-Every ring sample, gap flag, descriptor, record and column is compared with
-the model, and so are the error counters.
+The strobe cases run the tracker (``TRACK_EN``, ``BIRTH`` 2, ``DEATH`` 3) on
+walkers and a fall while strobe faults are drawn on random ramps of every
+hop but the first, the last and the hop of the restart: missing, early by 1
+to 15 cycles (accepted), early by 40 to 1,200 cycles, wrong TX, cut short, a
+front end that stops for one to three ramps, and stray sample sets after a
+ramp. Strobe jitter is up to 6 cycles. One hop ends with a missing ramp, so
+the tracker skips it, and in a later hop the ramp sequence restarts 300 to
+1,400 cycles late and re-anchors after ``REANCHOR`` (2 to 4) stray strobes.
+``GAP_LIMIT`` is 24. Every ring sample, gap flag, descriptor, record and
+column is compared with the model, and so are the error counters.
 
 .. list-table::
    :header-rows: 1
@@ -702,22 +705,23 @@ the model, and so are the error counters.
    * - ``top-large-stress-strobes``
      - 10
      - 925,244
-     - Three occupants and a fall, four faults in every hop from 1 to 7
-       (17 PAIR_GAP samples), hop 2 ending in a gap, a restart at ramp 276
-       (hop 8) shifted by 1,262 cycles. Listed in the known issues: a TX1 ramp cut
-       short by the next strobe makes the next TX0 chirp wait 92 cycles.
+     - Three occupants and a fall, four faults in every hop from 1 to 7 (17
+       PAIR_GAP samples), hop 2 ending in a gap, a restart at ramp 276 (hop
+       8) shifted by 1,262 cycles. Listed in the known issues: a TX1 ramp
+       cut short by the next strobe makes the next TX0 chirp wait 92 cycles.
 
 The mixed cases put the three draws above into one run: register writes at
 random cycles and around load cycles, strobe faults with a restart, and
 stall windows on both sinks. In the large build the generator moves a cut
 short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
-``top-large-stress-strobes`` does not hide the other checks. The run cases
-clear ``CTRL.ENABLE`` in a random ramp, at random half of the time inside
-an acquisition, and set it again 2 to 32 ramp spacings later, several
-times, with the tracker on a fall and walkers and stall windows across the
-stops. Records and columns of a stopped run stay
-in their FIFOs and must leave before those of the next run, and each new
-run must start with every generation advanced and its rings empty.
+``top-large-stress-strobes`` does not hide the other checks.
+
+The run cases clear ``CTRL.ENABLE`` in a random ramp, at random half of the
+time inside an acquisition, and set it again 2 to 32 ramp spacings later,
+several times, with the tracker on a fall and walkers and stall windows
+across the stops. Records and columns of a stopped run stay in their FIFOs
+and must leave before those of the next run, and each new run must start
+with every generation advanced and its rings empty.
 
 .. list-table::
    :header-rows: 1
@@ -740,8 +744,8 @@ run must start with every generation advanced and its rings empty.
    * - ``top-small-stress-runs``
      - 24
      - 949,745
-     - Four stops and starts (three in an acquisition), five runs of 1 to
-       8 hops, two columns dropped. The fourth run ends after hop 0, so the
+     - Four stops and starts (three in an acquisition), five runs of 1 to 8
+       hops, two columns dropped. The fourth run ends after hop 0, so the
        fifth repeats its hop number.
    * - ``top-large-stress-runs``
      - 14
@@ -753,8 +757,8 @@ The timeline cases draw strobe faults as the strobe cases do and rewrite
 ``RAMP_TOL`` (7 to the largest legal value) and ``REANCHOR`` (1 to 5, where
 1 is stored as 2) twice in every hop at random cycles. Whether an early
 strobe is accepted or stray, when a window closes on a missing strobe and
-when the restarted sequence re-anchors then depend on the value in force.
-As in the mixed cases, only TX0 ramps are cut short in the large build.
+when the restarted sequence re-anchors then depend on the value in force. As
+in the mixed cases, only TX0 ramps are cut short in the large build.
 
 .. list-table::
    :header-rows: 1
@@ -773,14 +777,14 @@ As in the mixed cases, only TX0 ramps are cut short in the large build.
      - 23 faults and 16 writes, ``RAMP_TOL`` from 14 to 152
 
 The coincidence cases run without strobe jitter and put a strobe and a
-sample set into one cycle on random ramps: a stray strobe on the last
-sample set of the ramp before (which that sample set completes first), a
-stray strobe one to four sample sets earlier (which cuts that ramp short),
-stray sample sets up to the cycle of an accepted strobe (counted as STRAY,
-never part of the new ramp) and a sample set with the strobe that follows a
-missing one. A copy of the model that takes the strobe before the sample
-set expects other descriptors, channel vectors, ring samples and error
-counts in both cases (14 and 11 descriptors).
+sample set into one cycle on random ramps: a stray strobe on the last sample
+set of the ramp before (which that sample set completes first), a stray
+strobe one to four sample sets earlier (which cuts that ramp short), stray
+sample sets up to the cycle of an accepted strobe (counted as STRAY, never
+part of the new ramp) and a sample set with the strobe that follows a
+missing one. A copy of the model that takes the strobe before the sample set
+expects other descriptors, channel vectors, ring samples and error counts in
+both cases (14 and 11 descriptors).
 
 .. list-table::
    :header-rows: 1
@@ -792,29 +796,28 @@ counts in both cases (14 and 11 descriptors).
    * - ``top-small-stress-coincide``
      - 10
      - 409,025
-     - Two walkers in manual slots over hops 1 to 8: four strobes on a
-       last sample set, seven a few sets earlier, six stray groups (three
-       of them on a strobe) and seven missing strobes with a sample set on
-       the next one
+     - Two walkers in manual slots over hops 1 to 8: four strobes on a last
+       sample set, seven a few sets earlier, six stray groups (three of them
+       on a strobe) and seven missing strobes with a sample set on the next
+       one
    * - ``top-large-stress-coincide``
      - 6
      - 571,177
-     - Three occupants and eight manual slots over hops 1 to 4: six
-       strobes on a last sample set, two a few sets earlier, four stray
-       groups on a strobe and four missing strobes with a sample set on the
-       next one
+     - Three occupants and eight manual slots over hops 1 to 4: six strobes
+       on a last sample set, two a few sets earlier, four stray groups on a
+       strobe and four missing strobes with a sample set on the next one
 
 The status cases draw strobe faults as the timeline cases do, without the
 restart, and add two bursts of 80,000 stray sample sets, each enough to
-saturate the STRAY counter at 65,535. Between the bursts every ``ERR_STATUS`` bit is cleared.
-In ramps with no fault next to them, and never in the first three ramps of
-a hop where the records are released, ``ERR_STATUS`` and ``IRQ_STATUS`` are
-cleared with random bit masks and ``IRQ_ENABLE`` is rewritten. Each such
-write lies at least 2,300 cycles from every error and interrupt event of the
-model, so it does not rest on the cycle in which a bit is set. The final
-status must show the counts since each counter's last clear, STRAY held at
-65,535 (a counter that wraps reads another value), and ``irq`` must follow
-the final status and enables.
+saturate the STRAY counter at 65,535. Between the bursts every
+``ERR_STATUS`` bit is cleared. In ramps with no fault next to them, and
+never in the first three ramps of a hop where the records are released,
+``ERR_STATUS`` and ``IRQ_STATUS`` are cleared with random bit masks and
+``IRQ_ENABLE`` is rewritten. Each such write lies at least 2,300 cycles from
+every error and interrupt event of the model, so it does not rest on the
+cycle in which a bit is set. The final status must show the counts since
+each counter's last clear, STRAY held at 65,535 (a counter that wraps reads
+another value), and ``irq`` must follow the final status and enables.
 
 .. list-table::
    :header-rows: 1
@@ -826,22 +829,22 @@ the final status and enables.
    * - ``top-small-stress-status``
      - 14
      - 562,626
-     - 23 faults and 36 status writes (16 ``ERR_STATUS``, 12
-       ``IRQ_STATUS``, 8 ``IRQ_ENABLE``)
+     - 23 faults and 36 status writes (16 ``ERR_STATUS``, 12 ``IRQ_STATUS``,
+       8 ``IRQ_ENABLE``)
    * - ``top-large-stress-status``
      - 10
      - 929,572
-     - 22 faults and 25 status writes (10 ``ERR_STATUS``, 7
-       ``IRQ_STATUS``, 8 ``IRQ_ENABLE``)
+     - 22 faults and 25 status writes (10 ``ERR_STATUS``, 7 ``IRQ_STATUS``,
+       8 ``IRQ_ENABLE``)
 
 The alarm cases follow a forward fall in manual slot 0 with the fall
 thresholds of the tests above, while ``TRACK_EN`` stays set and every other
 slot, ``TRACK``, ``CFAR``, ``GATE``, ``DETECT``, ``BAND`` and ``GAP_LIMIT``
-are rewritten at random cycles and around load cycles. None of these
-changes slot 0's column or events, so its candidate and alarm must come at
-the same hops as without the writes (a model run without them gives the
-same event states), with the CANDIDATE and ALARM interrupts, while the other slots move, die and are born with new
-generations.
+are rewritten at random cycles and around load cycles. None of these changes
+slot 0's column or events, so its candidate and alarm must come at the same
+hops as without the writes (a model run without them gives the same event
+states), with the CANDIDATE and ALARM interrupts, while the other slots
+move, die and are born with new generations.
 
 .. list-table::
    :header-rows: 1
