@@ -181,6 +181,10 @@ record. When ``tvalid`` was low in the cycle before, the beat must appear at
 exactly T_end(h) + L_DEC. Otherwise it must not appear earlier. For a hop
 that the model expects to be released late, its line in ``exp_timing.txt``
 carries the release cycle, which then takes the place of T_end(h) + L_DEC.
+The records of a hop that the model keeps must then follow each other with
+``tvalid`` high. A record starts a new hop when its hop number changes or its
+slot does not follow the slot before, because a run started again repeats
+hop numbers.
 
 Checkers
 ~~~~~~~~

@@ -455,7 +455,7 @@ module tb_rsp #(
   int          record_beat = 0;
   bit          record_presented = 1'b0;
   int          hop_beats_left = 0;
-  bit          evt_drops_expected = 1'b0;
+  int          record_slot = -1;
   bit          evt_valid_before = 1'b0;
   longint      record_hop = -1;
   bit          record_hop_seen = 1'b0;
@@ -499,6 +499,22 @@ module tb_rsp #(
     end
   endtask
 
+  // Records the model keeps for the hop at the head of the expected queue
+  function automatic int kept_records(longint hop);
+    fields_t     words;
+    logic [63:0] beat0;
+    int          count = 0;
+    int          slot_before = -1;
+    foreach (exp_records[i]) begin
+      words = split(exp_records[i]);
+      beat0 = words[0].atohex();
+      if (beat0[31:0] != hop[31:0] || int'(beat0[35:32]) <= slot_before) break;
+      slot_before = beat0[35:32];
+      count++;
+    end
+    return count;
+  endfunction
+
   task automatic count_record(logic [63:0] beat0, logic [63:0] beat3);
     covered[$sformatf("event state %0d", beat0[46:44])]++;
     if (beat0[47]) covered["record live"]++;
@@ -519,21 +535,26 @@ module tb_rsp #(
       record_presented = 1'b0;
       evt_valid_before = 1'b0;
       record_hop_seen = 1'b0;
+      record_slot = -1;
       hop_beats_left = 0;
     end else begin
       // Note the cycle in which a hop's first record beat is presented
       if (evt_tvalid && record_beat == 0 && !record_presented) begin
         record_presented = 1'b1;
-        if (!record_hop_seen || evt_tdata[31:0] != record_hop[31:0]) begin
+        // A run started again can repeat a hop number, so a slot that does
+        // not follow the last one also starts a new hop
+        if (!record_hop_seen || evt_tdata[31:0] != record_hop[31:0] ||
+            int'(evt_tdata[35:32]) <= record_slot) begin
           record_hop = evt_tdata[31:0];
           record_hop_seen = 1'b1;
           check_release(record_hop, cycle, !evt_valid_before);
-          hop_beats_left = 4 * NUM_SLOTS;
+          hop_beats_left = 4 * kept_records(record_hop);
         end
+        record_slot = evt_tdata[35:32];
       end
 
-      // The records of a hop follow each other without gaps
-      if (hop_beats_left > 0 && !evt_tvalid && !evt_drops_expected) begin
+      // The kept records of a hop follow each other without gaps
+      if (hop_beats_left > 0 && !evt_tvalid) begin
         $display("ERROR: gap in the records of hop %0d at cycle %0d with %0d beats left",
                  record_hop, cycle, hop_beats_left);
         errors++;
@@ -915,13 +936,6 @@ module tb_rsp #(
     load_lines("exp_status.txt", exp_status, 1'b1);
     note_final_records();
     open_outputs();
-    foreach (exp_status[i]) begin
-      words = split(exp_status[i]);
-      if (words.size() == 2 && words[0] == "ERR_STATUS") begin
-        value = words[1].atohex();
-        evt_drops_expected = value[10];
-      end
-    end
     $display("tb: %0d ADC lines, %0d timed writes, expecting %0d records, %0d columns, %0d ring samples, %0d chirps",
              adc_cycle.size(), apb_cycle.size(), exp_records.size(), exp_columns.size(),
              exp_ring.size(), exp_chirps.size());
