@@ -304,3 +304,12 @@ fixed at its cause, and the test that found it now passes.
        flags were unknown while idle and reached the FFT core's control.
      - The flags are reset and qualified by their valid bit.
      - ``test-top-small-static-x``
+   * - V-7
+     - A reset of a single cycle in mid-traffic left the ports as specified,
+       but assertions of the register, tracker, feature and column-engine
+       checkers fired in the cycle after it.
+     - The disable condition of a concurrent assertion reads ``rst_n`` after
+       the clock edge, so an attempt that started in the reset cycle ran on.
+       Each checker now also disables on ``rst_n`` as sampled by a flop.
+     - ``test-regs-spec-reset-short-small``,
+       ``test-regs-spec-reset-short-large``

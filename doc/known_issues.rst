@@ -167,15 +167,3 @@ other kind is not excused.
        has advanced, as at a run start. A clear one cycle earlier does the
        same, two cycles earlier does not, so part of the start happens in
        the cycle before RUNNING rises (see the row above).
-   * - Bound checkers across a reset of one cycle
-       (``test-regs-spec-reset-short-small``,
-       ``test-regs-spec-reset-short-large``)
-     - Failing test
-     - A reset held for a single cycle in mid-traffic leaves every register
-       at its reset value and no beat on either stream, as specified, but
-       assertions of the bound checkers fire in the cycle after it: the
-       register checker (irq against IRQ_STATUS and IRQ_ENABLE, an error
-       event and an interrupt set lost), the tracker's table-change check,
-       the feature unit's column read pass and, in the large build, the
-       column engine's ring reads. A reset of six cycles passes. The
-       checkers' code was not read.

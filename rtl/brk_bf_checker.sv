@@ -37,6 +37,13 @@ module brk_bf_checker #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam SAMPLE_CYCLES = NUM_SLOTS * BF_SLOT_CYCLES + 23;
 
   // Track the protocol and the rings
@@ -92,76 +99,76 @@ module brk_bf_checker #(
 
   // Swap handshake
   a_swap_held :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start) swap_req && !swap_ack |=> swap_req)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) swap_req && !swap_ack |=> swap_req)
   else $error("swap_req dropped before swap_ack");
 
   a_swap_release :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start) swap_req && swap_ack |=> !swap_req)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) swap_req && swap_ack |=> !swap_req)
   else $error("swap_req still high after swap_ack");
 
   a_swap_after_hop :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) $rose(
       swap_req
   ) |-> hop_seen && read_seen && cen_seen)
   else $error("swap requested before the previous hop's column read and centroids");
 
   a_no_sample_in_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_req |-> !sample_running)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) swap_req |-> !sample_running)
   else $error("swap requested while a sample is in progress");
 
   // Sample queue
   a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start) queue_push && queue_full |-> queue_pop)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) queue_push && queue_full |-> queue_pop)
   else $error("slow-time sample queue overflow");
 
   a_queue_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) queue_pop |-> !queue_empty)
   else $error("slow-time sample queue popped while empty");
 
   // Fixed sample time
   a_sample_time :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
     sample_start |=> !sample_valid [* SAMPLE_CYCLES - 1] ##1 sample_valid)
   else $error("sample time is not %0d cycles", SAMPLE_CYCLES);
 
   a_hop_with_last_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) hop_valid |-> sample_valid && sample_last)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) hop_valid |-> sample_valid && sample_last)
   else $error("hop_valid without the hop's last sample");
 
   // Ring invariant: every slot once per sample, in slot order, consecutive sample numbers
   a_ring_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
     obs_ring_valid |-> write_count < NUM_SLOTS && write_slot == write_count[SLOT_W-1:0])
   else $error("ring write out of slot order");
 
   a_ring_one_index :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
     obs_ring_valid && index_known |-> write_index == sample_index)
   else $error("ring writes of one sample at different ring indices");
 
   a_ring_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
     obs_ring_valid && !index_known |-> write_index == (last_known ? last_index + 7'd1 : 7'd0))
   else $error("ring index does not follow the previous sample");
 
   a_ring_all_slots :
-  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
     sample_valid |-> write_count == NUM_SLOTS)
   else $error("sample reported with %0d of %0d ring writes", write_count, NUM_SLOTS);
 
   a_ring_port_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
     !(obs_ring_valid && ring_rd_en && obs_ring_addr == ring_rd_addr))
   else $error("ring read and write of one address in one cycle");
 
   // Channel vectors are never read for a gap sample
   a_gap_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) cv_rd_en |-> !cur_gap)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cv_rd_en |-> !cur_gap)
   else $error("channel vectors read for a gap sample");
 
   // Centroids arrive between samples
   a_cen_between_samples :
-  assert property (@(posedge clk) disable iff (!rst_n) cen_valid |-> !sample_running)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cen_valid |-> !sample_running)
   else $error("centroid received while a sample is in progress");
 
   // Fill counts saturate at 128
@@ -169,7 +176,7 @@ module brk_bf_checker #(
   generate
     for (slot = 0; slot < NUM_SLOTS; slot++) begin : g_fill
       a_fill_limit :
-      assert property (@(posedge clk) disable iff (!rst_n) slot_fill[8*slot+:8] <= 8'd128)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset) slot_fill[8*slot+:8] <= 8'd128)
       else $error("fill count of slot %0d above 128", slot);
     end
   endgenerate

@@ -51,6 +51,13 @@ module brk_clutter_checker #(
     input wire                                            busy
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam CV_AW = $clog2(2 * NUM_TX * SAMPLES_PER_RAMP);
   localparam DESC_DEPTH = 8;
   localparam PARAM_DEPTH = 4;
@@ -61,45 +68,45 @@ module brk_clutter_checker #(
 
   // Descriptor and parameter FIFOs
   desc_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       desc_valid |-> (desc_count_reg < DESC_DEPTH) || desc_pop);
 
   desc_pop_needs_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) desc_pop |-> head_valid);
 
   chirp_end_matches_head :
-  assert property (@(posedge clk) disable iff (!rst_n) cv_done |-> head_valid && !head_gap);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cv_done |-> head_valid && !head_gap);
 
   param_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       param_push |-> (param_count_reg < PARAM_DEPTH) || chirp_start);
 
   chirp_has_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) chirp_start |-> param_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) chirp_start |-> param_count_reg != 0);
 
   chirp_starts_at_bin_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       chirp_start |-> prof_valid && !prof_lane && prof_bin == 0);
 
   shift_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       desc_valid && !desc_data[DESC_GAP] |->
       desc_data[DESC_ALPHA_LSB+:4] >= 4 && desc_data[DESC_ALPHA_LSB+:4] <= 10);
 
   // Shared read ports
   one_channel_vector_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bf_cv_rd_en && trk_cv_rd_en));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(bf_cv_rd_en && trk_cv_rd_en));
 
   channel_vector_no_read_during_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(cv_rd_en && obs_cv_valid && cv_rd_addr == obs_cv_addr));
 
   hop_power_bank_not_shared :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(power_rd_en && hp_rd_en && power_rd_bank == hp_rd_bank));
 
   hop_power_no_read_during_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(hp_rd_en && obs_hp_valid && hp_rd_bank == obs_hp_bank && hp_rd_addr == obs_hp_addr));
 
   // Background read-modify-write: no address is read again before its write
@@ -121,29 +128,29 @@ module brk_clutter_checker #(
     genvar stage;
     for (stage = 0; stage < RMW_SPAN; stage = stage + 1) begin : g_rmw
       background_no_hazard :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           bg_rd_en && rmw_valid[stage] |-> bg_rd_addr != rmw_addr[stage]);
     end
   endgenerate
 
   background_no_read_during_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(bg_rd_en && bg_wr_en && bg_rd_addr == bg_wr_addr));
 
   // Hop done bookkeeping
   one_hop_done_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       done_valid_reg && done_desc_reg[DESC_LAST] |-> !hp_pending_reg);
 
   one_chirp_tail_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       tail_enter |-> !tail_count_reg || tail_leave);
 
   tail_leave_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_leave |-> tail_count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) tail_leave |-> tail_count_reg);
 
   busy_while_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) head_valid |-> busy);
 
 endmodule
 

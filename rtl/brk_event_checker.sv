@@ -30,6 +30,13 @@ module brk_event_checker #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // No ALARM without CANDIDATE then STILL_CHECK in the same generation
   logic [NUM_SLOTS-1:0] saw_candidate;
   logic [NUM_SLOTS-1:0] saw_still;
@@ -54,18 +61,18 @@ module brk_event_checker #(
   end
 
   a_alarm_after_still :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       update && update_next == EV_ALARM && update_base != EV_ALARM |->
       !update_fresh && update_base == EV_STILL && saw_still[update_slot])
   else $error("slot %0d entered ALARM without CANDIDATE and STILL_CHECK", update_slot);
 
   a_state_code :
-  assert property (@(posedge clk) disable iff (!rst_n) update |-> update_next <= EV_ALARM)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) update |-> update_next <= EV_ALARM)
   else $error("illegal event state %0d", update_next);
 
   // Stream holds while stalled
   a_evt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_evt_tvalid && !m_axis_evt_tready |=>
       m_axis_evt_tvalid && $stable(
       m_axis_evt_tdata
@@ -89,24 +96,24 @@ module brk_event_checker #(
   end
 
   a_record_start :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr |-> beat_first == (written_beat == 0))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fifo_wr |-> beat_first == (written_beat == 0))
   else $error("record beat written out of place");
 
   a_record_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr && beat_first |=> fifo_wr [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fifo_wr && beat_first |=> fifo_wr [* 3])
   else $error("record entered the FIFO in part");
 
   a_drop_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) !beat_first && drop_hold |-> !fifo_wr)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !beat_first && drop_hold |-> !fifo_wr)
   else $error("beat of a dropped record written");
 
   a_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_evt_tvalid |-> m_axis_evt_tlast == (sent_beat == 2'd3))
   else $error("tlast off the fourth beat");
 
   a_fifo_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       fifo_count[1:0] + sent_beat - written_beat == 2'd0)
   else $error("record FIFO holds a partial record");
 
@@ -119,7 +126,7 @@ module brk_event_checker #(
   end
 
   a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       feat_valid |-> feat_data[FT_SLOT_LSB+:4] == {{(4 - SLOT_W) {1'b0}}, next_slot})
   else $error("feature set for slot %0d out of order", feat_data[FT_SLOT_LSB+:4]);
 

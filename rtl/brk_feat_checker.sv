@@ -33,6 +33,13 @@ module brk_feat_checker #(
     input logic        tlast
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam DEPTH_WORDS = DEPTH_BEATS / 2;
   localparam COLUMN_WORDS = 65;
   localparam COLUMN_BEATS = 130;
@@ -40,18 +47,18 @@ module brk_feat_checker #(
   localparam [8:0] RELEASE_AGE = 9'd255;
 
   // Columns arrive whole
-  assert property (@(posedge clk) disable iff (!rst_n) col_done_valid |-> bin_count == 7'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) col_done_valid |-> bin_count == 7'd0)
   else $error("brk_feat: column done after a partial column");
 
   // Context queue
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_push |-> ctx_count < 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ctx_push |-> ctx_count < 3'd4)
   else $error("brk_feat: column context overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_retire |-> ctx_count != 3'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ctx_retire |-> ctx_count != 3'd0)
   else $error("brk_feat: retire without a column");
 
   // Keeping pace: a column never waits behind more than the one being read
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_waiting <= 3'd1)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ctx_waiting <= 3'd1)
   else $error("brk_feat: read pass falls behind the column engine");
 
   // Each column is read once, 128 consecutive addresses of one bank, then released
@@ -66,19 +73,19 @@ module brk_feat_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       col_rd_en && read_run != 8'd0 |-> col_rd_bank == read_bank)
   else $error("brk_feat: column read changes bank");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       col_rd_en && read_run != 8'd127 |=> col_rd_en)
   else $error("brk_feat: column read pass stops early");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       col_rd_en && read_run == 8'd127 |=> col_release)
   else $error("brk_feat: column not released after its read pass");
 
-  assert property (@(posedge clk) disable iff (!rst_n) col_release |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) col_release |-> $past(
       col_rd_en
   ) && read_run == 8'd0)
   else $error("brk_feat: release outside the end of a read pass");
@@ -105,15 +112,15 @@ module brk_feat_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) col_release |-> held_count != 2'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) col_release |-> held_count != 2'd0)
   else $error("brk_feat: release without a finished column");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       held_count != 2'd0 && held_age[0] == RELEASE_AGE |-> col_release)
   else $error("brk_feat: column held past 256 cycles after its col_done");
 
   // Divider range: the quotient fits its width
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       divide_start && divisor != 18'd0 |->
       {11'd0, centroid_dividend} < ({21'd0, divisor} << 11) &&
       {17'd0, spread_dividend} < ({33'd0, divisor} << 17))
@@ -135,17 +142,17 @@ module brk_feat_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       open_valid |-> column_words == (column_kept ? 8'd65 : 8'd0))
   else $error("brk_feat: a column entered the FIFO in part");
 
-  assert property (@(posedge clk) disable iff (!rst_n) word_write && !open_valid |-> column_kept)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) word_write && !open_valid |-> column_kept)
   else $error("brk_feat: write into a dropped column");
 
-  assert property (@(posedge clk) disable iff (!rst_n) words_used <= DEPTH_WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) words_used <= DEPTH_WORDS)
   else $error("brk_feat: spectrogram FIFO overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) spec_drop |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) spec_drop |-> $past(
       open_valid && !open_room
   ))
   else $error("brk_feat: drop pulse without a dropped column");
@@ -173,7 +180,7 @@ module brk_feat_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       beat_take |-> sent_count != '0 &&
       tdata == (out_half ? oldest_word[63:32] : oldest_word[31:0]))
   else $error("brk_feat: stream beat is not the next half of the oldest word written");
@@ -182,7 +189,7 @@ module brk_feat_checker #(
   assert property (@(posedge clk) !rst_n |-> !tvalid)
   else $error("brk_feat: tvalid high in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tlast
@@ -196,7 +203,7 @@ module brk_feat_checker #(
     else if (tvalid && tready) beat_count <= tlast ? 8'd0 : beat_count + 8'd1;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       tvalid |-> tlast == (beat_count == COLUMN_BEATS - 1))
   else $error("brk_feat: tlast not on beat 130 of a column");
 

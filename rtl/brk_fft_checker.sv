@@ -18,6 +18,13 @@ module brk_fft_checker #(
     input logic [    OUT_W-1:0] out_im
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int SIZE = 1 << LOG2_SIZE;
   localparam int SCALE = IN_W + LOG2_SIZE - OUT_W;
   localparam int LATENCY = SIZE + LOG2_SIZE + SCALE + 5 * ((LOG2_SIZE - 1) / 2);
@@ -54,46 +61,50 @@ module brk_fft_checker #(
 
   // Check the input frames
   a_in_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, in_first}));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
+      {in_valid, in_first}
+  ));
 
   a_in_first_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> in_count == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid && in_first |-> in_count == 0);
 
   a_in_frame_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) in_count != 0 |-> in_valid && !in_first);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_count != 0 |-> in_valid && !in_first);
 
   a_in_point_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_first |-> in_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid && !in_first |-> in_count != 0);
 
   // Check the output frames
   a_out_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       in_valid && in_first |-> ##LATENCY out_valid && out_first);
 
   a_out_first_has_input :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_first |-> in_frames > out_frames);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_valid && out_first |-> in_frames > out_frames);
 
   a_out_frame_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count != 0 |-> out_valid && !out_first);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_count != 0 |-> out_valid && !out_first);
 
   a_out_point_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_first |-> out_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_valid && !out_first |-> out_count != 0);
 
   a_out_index_reversed :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_index == reverse(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_valid |-> out_index == reverse(
       out_first ? 0 : out_count
   ));
 
   a_out_frames_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_frames - out_frames <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_frames - out_frames <= 2);
 
   a_out_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_valid |-> !$isunknown(
       {out_index, out_re, out_im}
   ));
 
   a_in_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown({in_re, in_im}));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid |-> !$isunknown(
+      {in_re, in_im}
+  ));
 
 endmodule
 

@@ -14,28 +14,35 @@ module brk_fifo_checker #(
     input wire [$clog2(DEPTH):0] count
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) wr_en |-> !full)
   else $error("write to a full FIFO (depth %0d)", DEPTH);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rd_en |-> !empty)
   else $error("read from an empty FIFO (depth %0d)", DEPTH);
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) count <= DEPTH)
   else $error("FIFO count %0d above depth %0d", count, DEPTH);
 
   a_full_count :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (count == DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) full == (count == DEPTH))
   else $error("full flag disagrees with count %0d", count);
 
   a_empty_count :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> count != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !empty |-> count != 0)
   else $error("head shown with a count of zero");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$past(
       clear
   ) && $past(
       rst_n
@@ -53,7 +60,7 @@ module brk_fifo_checker #(
   else $error("FIFO count stepped from %0d to %0d", $past(count), count);
 
   a_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> count == 0 && empty)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) clear |=> count == 0 && empty)
   else $error("clear left %0d entries", count);
 
 endmodule

@@ -34,6 +34,13 @@ module brk_ingest_checker #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam QUEUE_DEPTH = 16;
 
   // Count read-out points from the first point of frame 0
@@ -45,20 +52,20 @@ module brk_ingest_checker #(
   end
 
   a_readout_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) (point_count != 0) |-> rd_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (point_count != 0) |-> rd_valid)
   else $error("read-out broke off at point %0d", point_count);
 
   a_readout_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       rd_valid |-> (rd_first == (point_count[LOG2_N-1:0] == 0)))
   else $error("rd_first wrong at point %0d", point_count);
 
   a_readout_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (rd_frame == point_count[LOG2_N]))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rd_valid |-> (rd_frame == point_count[LOG2_N]))
   else $error("rd_frame wrong at point %0d", point_count);
 
   a_readout_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       rd_valid |-> (rd_last == (point_count == 2 * SAMPLES_PER_RAMP - 1)))
   else $error("rd_last wrong at point %0d", point_count);
 
@@ -85,7 +92,7 @@ module brk_ingest_checker #(
   end
 
   a_desc_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       desc_valid |-> (desc_data[DESC_HOP_LSB+:32] == expect_hop) && (desc_ramp == expect_ramp))
   else
     $error(
@@ -97,13 +104,13 @@ module brk_ingest_checker #(
     );
 
   a_desc_first_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       desc_valid |-> (desc_data[DESC_FIRST] == (expect_ramp == 0)) &&
       (desc_data[DESC_LAST] == (expect_ramp == RAMPS_PER_HOP - 1)))
   else $error("descriptor first or last flag wrong");
 
   a_desc_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       desc_valid |-> (desc_data[DESC_GAP] == (desc_data[DESC_CAUSE_LSB+:3] != GAP_NONE)))
   else $error("descriptor gap flag and cause disagree");
 
@@ -125,7 +132,7 @@ module brk_ingest_checker #(
   end
 
   a_one_desc_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !run || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || !run || run_start)
       steady |-> (queue_count == written_total - issued_total - desc_valid))
   else
     $error(
@@ -136,34 +143,34 @@ module brk_ingest_checker #(
     );
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) queue_count <= QUEUE_DEPTH)
   else $error("descriptor queue overflow, %0d entries", queue_count);
 
   // Chirp banks
   a_bank_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(acq_write && ram_rd_en && (acq_write_bank == ram_rd_bank)))
   else $error("bank %0d read and written in one cycle", ram_rd_bank);
 
   a_acq_bank_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_active |-> bank_busy[acq_bank])
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) acq_active |-> bank_busy[acq_bank])
   else $error("acquisition into a bank that is not marked busy");
 
   a_read_bank_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> bank_busy[ram_rd_bank])
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ram_rd_en |-> bank_busy[ram_rd_bank])
   else $error("read-out from a bank that is not marked busy");
 
   // Hop events and loads
   a_load_running :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> run && !run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cfg_load |-> run && !run_start)
   else $error("cfg_load outside a run");
 
   a_start_event :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start |=> hop_evt_valid && hop_evt_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |=> hop_evt_valid && hop_evt_start)
   else $error("no start event one cycle after run_start");
 
   a_desc_running :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> $past(run))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) desc_valid |-> $past(run))
   else $error("descriptor issued after the run stopped");
 
 endmodule

@@ -24,26 +24,33 @@ module brk_regs_checker #(
     input wire                    irq
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // APB response
   a_pready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq)
   else $error("pready or irq high during reset");
 
   a_pready :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_psel && s_apb_penable |-> s_apb_pready)
   else $error("wait state inserted");
 
   a_pslverr_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
   else $error("pslverr outside an access phase");
 
   // Run control
   a_run_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> run && !$past(run))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> run && !$past(run))
   else $error("run_start not on the rise of run");
 
   a_run_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) run && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run && !$past(
       run
   ) && $past(
       rst_n
@@ -51,12 +58,14 @@ module brk_regs_checker #(
   else $error("run rose without run_start");
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> !$past(pipeline_busy))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !$past(
+      pipeline_busy
+  ))
   else $error("run started while the pipeline was busy");
 
   // Hardware sets win over W1C clears
   a_err_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) |err_event |=> (err_status & $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) |err_event |=> (err_status & $past(
       err_event
   )) == $past(
       err_event
@@ -64,7 +73,7 @@ module brk_regs_checker #(
   else $error("error event %h lost", $past(err_event));
 
   a_irq_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) |irq_set |=> (irq_status & $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) |irq_set |=> (irq_status & $past(
       irq_set
   )) == $past(
       irq_set
@@ -72,7 +81,7 @@ module brk_regs_checker #(
   else $error("interrupt set %h lost", $past(irq_set));
 
   a_irq_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
       rst_n
   ) |-> irq == |($past(
       irq_status

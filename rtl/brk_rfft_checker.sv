@@ -25,6 +25,13 @@ module brk_rfft_checker #(
     input logic                                    busy
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int N = SAMPLES_PER_RAMP;
   localparam int LOG2_N = $clog2(N);
   localparam int SCALE = LOG2_N == 9 ? 1 : 0;
@@ -69,70 +76,70 @@ module brk_rfft_checker #(
 
   // Check the read-out stream
   a_in_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       {in_valid, in_first, in_frame, in_last}
   ));
 
   a_in_strobes_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) in_first || in_last |-> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_first || in_last |-> in_valid);
 
   a_in_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) in_count != 0 |-> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_count != 0 |-> in_valid);
 
   a_in_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       in_valid |-> in_first == (in_count % N == 0));
 
   a_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_frame == (in_count >= N));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid |-> in_frame == (in_count >= N));
 
   a_in_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       in_valid |-> in_last == (in_count == 2 * N - 1));
 
   // Check the separation buffer
   a_sep_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       sep_wr_en && sep_rd_en |-> sep_wr_addr != sep_rd_addr);
 
   a_sep_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       sep_rd_en |-> written[sep_rd_addr[LOG2_N]][sep_rd_addr[LOG2_N-1:0]]);
 
   a_sep_read_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       sep_rd_en |-> reads_left[sep_rd_addr[LOG2_N]] > 0);
 
   a_sep_fill_after_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       sep_wr_en && sep_wr_first |-> reads_left[sep_wr_addr[LOG2_N]] == 0);
 
   // Check the profile stream
   a_prof_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       in_valid && in_last |-> ##LATENCY prof_valid && prof_last);
 
   a_prof_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count != 0 |-> prof_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_count != 0 |-> prof_valid);
 
   a_prof_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       prof_valid |-> prof_frame == (out_count >= N) && int'(prof_bin) == (out_count % N) / 2 &&
           prof_lane == out_count[0]);
 
   a_prof_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       prof_valid |-> prof_first == (out_count == 0));
 
   a_prof_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       prof_valid |-> prof_last == (out_count == 2 * N - 1));
 
   a_prof_strobes_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) prof_first || prof_last |-> prof_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) prof_first || prof_last |-> prof_valid);
 
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid || prof_valid |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid || prof_valid |-> busy);
 
 endmodule
 

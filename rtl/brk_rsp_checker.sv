@@ -30,6 +30,13 @@ module brk_rsp_checker #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam CHIRP_WRITES = 4 * NUM_BINS;
   localparam WRITE_W = $clog2(CHIRP_WRITES);
   localparam ADMIT_DEPTH = 4;
@@ -103,13 +110,13 @@ module brk_rsp_checker #(
       end
 
       a_cv_admitted_write :
-      assert property (@(posedge clk) disable iff (!rst_n || run_start)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
           write_new[group] |-> admit_count[group] != '0)
       else $error("channel-vector group %0d written with no chirp admitted", group);
 
       // A group is never written before the last read of its previous contents
       a_cv_write_after_reads :
-      assert property (@(posedge clk) disable iff (!rst_n || run_start)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
           write_new[group] |-> !bf_owed[group] && !trk_owed[group])
       else
         $error(
@@ -128,7 +135,7 @@ module brk_rsp_checker #(
 
       // Every read sees the sample its reader works on
       a_cv_bf_read_own :
-      assert property (@(posedge clk) disable iff (!rst_n || run_start) bf_cv_rd_en && group_of(
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) bf_cv_rd_en && group_of(
           bf_cv_rd_addr
       ) == group |-> held[group] && bf_owed[group] && held_hop[group] == bf_hop &&
           held_sample[group] == bf_sample)
@@ -145,7 +152,7 @@ module brk_rsp_checker #(
         );
 
       a_cv_trk_read_own :
-      assert property (@(posedge clk) disable iff (!rst_n || run_start) trk_cv_rd_en && group_of(
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) trk_cv_rd_en && group_of(
           trk_cv_rd_addr
       ) == group |-> trk_owed[group])
       else $error("tracker read of group %0d after its contents changed", group);

@@ -28,47 +28,54 @@ module brk_track_checker #(
     input wire                               core_vectors_read
 );
 
+  // Sample the reset for the disable conditions. They read rst_n after the
+  // clock edge, so without this an attempt that starts in a one-cycle reset
+  // would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_POWER = 3'd1;
 
   // Swap handshake and table stability
   ack_is_a_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |=> !swap_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) swap_ack |=> !swap_ack);
 
   ack_answers_request :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |-> $past(swap_req));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) swap_ack |-> $past(swap_req));
 
   table_changes_only_at_swap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !swap_ack && !(hop_evt_valid && hop_evt_start) |=> $stable(
       track_table
   ));
 
   // Hop order
   hop_end_after_swap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       hop_evt_valid && !hop_evt_start |-> phase_reg == PH_IDLE);
 
   power_done_matches_hop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       hp_done_valid && phase_reg == PH_POWER |-> !hp_done_last_gap);
 
   last_sample_gap_matches_hop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       bf_sample_valid && bf_sample_last && run_reg |-> !bf_sample_gap);
 
   // Reads of shared memories
   vectors_read_after_last_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_cv_rd_en |-> last_sample_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) trk_cv_rd_en |-> last_sample_reg);
 
   power_read_of_held_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) hp_rd_en |-> hp_bank_busy[hp_rd_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) hp_rd_en |-> hp_bank_busy[hp_rd_bank]);
 
   one_release_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) core_vectors_read |-> !bf_sample_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) core_vectors_read |-> !bf_sample_valid);
 
   hop_end_gap_flag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) hop_evt_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) hop_evt_valid |-> !$isunknown(
       hop_evt_last_gap
   ));
 
@@ -108,19 +115,24 @@ module brk_track_cfar_checker (
     input wire [447:0] list_power_reg
 );
 
+  // Sample the reset for the disable conditions, as in the checker above
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // The insertion takes two cycles, so peaks must be two bins apart
   peaks_not_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid_reg |=> !cand_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cand_valid_reg |=> !cand_valid_reg);
 
   generate
     genvar entry;
     for (entry = 0; entry < 7; entry = entry + 1) begin : g_entry
       list_filled_from_top :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           list_valid_reg[entry+1] |-> list_valid_reg[entry]);
 
       list_sorted :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           list_valid_reg[entry+1] |->
           list_power_reg[entry*56+:56] >= list_power_reg[(entry+1)*56+:56]);
     end
