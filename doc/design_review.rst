@@ -313,3 +313,16 @@ fixed at its cause, and the test that found it now passes.
        Each checker now also disables on ``rst_n`` as sampled by a flop.
      - ``test-regs-spec-reset-short-small``,
        ``test-regs-spec-reset-short-large``
+   * - V-8
+     - ``CTRL.ENABLE`` cleared with its access phase in the cycle of a hop's
+       last sample set or the cycle after: the hop-end event reached the
+       event unit, but the stop cleared the slot queue before the last chirp
+       was admitted to read-out. The hop's feature sets never came, so no
+       record left and ``STATUS.BUSY`` stayed high for good.
+     - The slot queue drains after a stop, so every slot resolved before it
+       is read out, and the stop aborts the bank of the acquisition it drops
+       (specification states it). A stop from one cycle before to three
+       cycles after the hop end was run.
+     - ``test-regs-spec-stop-at-small``, ``test-regs-spec-stop-at-large``,
+       ``test-regs-spec-stop-after-small``,
+       ``test-regs-spec-stop-after-large``

@@ -198,8 +198,10 @@ it.
      - The timeline starts an acquisition only in a free bank (or in the bank
        it cuts in the same cycle) and only one at a time, aborts only the bank
        it acquires, records a chirp only after its acquisition, acquires and
-       records nothing while the run is stopped, and keeps the descriptor
-       queue within 16 entries. ``run_start`` comes with the rise of ``run``.
+       resolves nothing while the run is stopped, aborts the acquisition in
+       progress in the first stopped cycle, and keeps the descriptor queue
+       within 16 entries. ``run_start`` comes with the rise of ``run``, with
+       the queue empty and no read-out or acquisition in progress.
 
 The timeline contract is checked in simulation by ``test-formal_sva_ingest``
 (below), not proved. The reader contract of ``stft`` is also asserted in simulation

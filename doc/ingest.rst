@@ -128,10 +128,14 @@ the chirp's last sample set.
 Run stop
 --------
 
-When ``run`` falls, the acquisition in progress, every waiting chirp, the
-slot queue and the timeline state are cleared in the next cycle, and an
-admitted read-out runs to its end. ``busy`` stays high while any bank is
-in use, a read-out is in its pipeline or a slot waits for its descriptor.
+When ``run`` falls, the acquisition in progress is dropped and its bank is
+aborted in the first stopped cycle, and the timeline state is cleared. The
+slot queue is not cleared. It keeps issuing the slots resolved before the
+stop, so a chirp that completed in the last running cycle is still read out.
+This matters for the last chirp of a hop: its hop-end event has already
+reached the event unit, which would otherwise wait for the hop's feature sets
+for good. ``busy`` stays high while any bank is in use, a read-out is in its
+pipeline or a slot waits for its descriptor.
 
 Verification
 ------------

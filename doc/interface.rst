@@ -438,10 +438,11 @@ history and event state is cleared, and the track table is rebuilt from the
 manual slot settings with every generation number advanced.
 
 Writing 0 to ``CTRL.ENABLE`` stops the run in the next cycle. Acquisition
-stops at once, and a ramp in acquisition is dropped. Chirps already admitted
-to read-out are processed to the end, but no hop-end event follows, so no
-records are released for the unfinished hop. Records of a hop that ended
-before the stop are still released. ``STATUS.BUSY`` stays high until every
+stops at once, and a ramp in acquisition is dropped. Every slot resolved
+before the stop is still read out and processed to the end, but no hop-end
+event follows, so no records are released for the unfinished hop. Records of
+a hop that ended before the stop, even in the last cycle of the run, are
+still released at their release time. ``STATUS.BUSY`` stays high until every
 unit is idle. Records and columns already in the output FIFOs stay there.
 
 ``STATUS.BUSY`` is high while any chirp, slow-time sample, column or decision

@@ -138,18 +138,6 @@ other kind is not excused.
        range of -52 to 30. ``BRK_EVT1_EXP_BITS`` and ``BRK_SPEC1_EXP_BITS``
        in ``sw/brk_rsp_regs.h`` give five, so software that decodes g with
        ``BRK_FIELD`` loses its upper two bits.
-   * - Run stopped in the cycle of a hop end or the cycle after
-       (``test-regs-spec-stop-at-small``, ``test-regs-spec-stop-at-large``,
-       ``test-regs-spec-stop-after-small``,
-       ``test-regs-spec-stop-after-large``)
-     - Failing test
-     - A write of 0 to ``CTRL.ENABLE`` whose access phase is in the cycle
-       of the N-th sample set of a hop's last ramp, or in the cycle after,
-       stops the run after the hop has ended, so its records must be
-       released at T_end + L_DEC. No record leaves, ``HOP_DONE`` stays
-       clear and ``STATUS.BUSY`` stays high for good, so the block never
-       starts another run. A stop two or more cycles after the hop end
-       releases the records on time.
    * - Start pending while not busy
        (``test-regs-spec-start-small``, ``test-regs-spec-start-large``)
      - Failing test

@@ -150,7 +150,6 @@ module brk_ingest #(
   ) u_desc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (run),
       .run_start     (run_start),
       .rec_valid     (rec_valid),
       .rec_chirp     (rec_chirp),

@@ -120,7 +120,7 @@ module brk_ingest_checker #(
   logic        steady;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !run || run_start) begin
+    if (!rst_n || run_start) begin
       written_total <= '0;
       issued_total  <= '0;
       steady        <= 1'b0;
@@ -132,7 +132,7 @@ module brk_ingest_checker #(
   end
 
   a_one_desc_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset || !run || run_start)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
       steady |-> (queue_count == written_total - issued_total - desc_valid))
   else
     $error(
@@ -169,9 +169,12 @@ module brk_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |=> hop_evt_valid && hop_evt_start)
   else $error("no start event one cycle after run_start");
 
-  a_desc_running :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset) desc_valid |-> $past(run))
-  else $error("descriptor issued after the run stopped");
+  // A stopped run resolves no slot, so the queue only drains
+  a_resolve_running :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (rec_valid != 4'b0000) |-> $past(
+      run
+  ))
+  else $error("slot resolved after the run stopped");
 
 endmodule
 

@@ -9,7 +9,6 @@ module brk_ingest_desc #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire                     run,
     input  wire                     run_start,
     input  wire [              3:0] rec_valid,
     input  wire                     rec_chirp,
@@ -105,10 +104,11 @@ module brk_ingest_desc #(
   wire tx_free = head_tx ? group_free[NUM_TX-1] : group_free[0];
   wire hop_power_free = ~hp_bank_busy[desc_hop_reg[0]];
 
-  // Admit a chirp only when everything its read-out writes has been released
-  wire admit = run & head_valid & head_chirp & ~rd_active & tx_free &
-      (~first_chirp | hop_power_free);
-  wire issue = run & head_valid & (~head_chirp | admit);
+  // Admit a chirp only when everything its read-out writes has been released.
+  // The queue drains after a stop, so every slot resolved before it is read
+  // out and the last slot of a hop that ended before it reaches the tracker.
+  wire admit = head_valid & head_chirp & ~rd_active & tx_free & (~first_chirp | hop_power_free);
+  wire issue = head_valid & (~head_chirp | admit);
 
   // Descriptor fields
   wire head_gap = ~head_chirp;
@@ -135,7 +135,7 @@ module brk_ingest_desc #(
   integer slot;
 
   always @(posedge clk) begin
-    if (!rst_n || !run || run_start) begin
+    if (!rst_n || run_start) begin
       write_ptr_reg <= {PTR_W{1'b0}};
       read_ptr_reg  <= {PTR_W{1'b0}};
       count_reg     <= {COUNT_W{1'b0}};
@@ -207,7 +207,6 @@ module brk_ingest_desc #(
     if (rd_release) bank_busy_next[rd_bank] = 1'b0;
     if (acq_abort) bank_busy_next[acq_abort_bank] = 1'b0;
     if (acq_start) bank_busy_next[acq_start_bank] = 1'b1;
-    if (!run) bank_busy_next = bank_busy_next & ({rd_bank, ~rd_bank} & {2{rd_active}});
   end
 
   always @(posedge clk) begin

@@ -146,6 +146,9 @@ module brk_ingest_timeline #(
   wire cut_by_close = close & acq_live;
   wire cut_by_strobe = strobe_anchored & acq_live & ~cut_by_close;
   wire cut = cut_by_close | cut_by_strobe;
+
+  // A stop drops the acquisition in progress and frees its bank
+  wire drop = ~run & acq_active_reg;
   wire window_strobe = strobe_anchored & in_window;
   wire stray = strobe_anchored & ~in_window;
 
@@ -463,7 +466,7 @@ module brk_ingest_timeline #(
   assign acq_write_last  = complete;
   assign acq_start       = start_acq;
   assign acq_start_bank  = new_bank;
-  assign acq_abort       = cut;
+  assign acq_abort       = cut | drop;
   assign acq_abort_bank  = acq_bank_reg;
   assign bank_alpha      = {bank_alpha_reg[1], bank_alpha_reg[0]};
   assign rec_valid       = rec_valid_reg;

@@ -266,7 +266,11 @@ module brk_ingest_formal_sva #(
 ) (
     input wire        clk,
     input wire        rst_n,
+    input wire        run,
     input wire        run_start,
+    input wire [ 3:0] rec_valid,
+    input wire        acq_active,
+    input wire        acq_bank,
     input wire        acq_start,
     input wire        acq_start_bank,
     input wire        acq_abort,
@@ -331,6 +335,24 @@ module brk_ingest_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, queued} + {3'd0, write_count} <= 6'd16)
   else $error("descriptor queue overflow");
 
+  f_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_start |-> run && !$past(run) && queued == 5'd0 && !rd_active && !acq_active)
+  else $error("run started with a slot queued, a read-out or an acquisition in progress");
+
+  f_acquire_running :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_start |-> run && !run_start)
+  else $error("acquisition started outside a run");
+
+  f_stop_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run && acq_active |-> acq_abort && acq_abort_bank == acq_bank)
+  else $error("acquisition of bank %0d not aborted at the stop", acq_bank);
+
+  f_resolve_running :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != 4'b0000 |-> $past(run))
+  else $error("slot resolved while the run was stopped");
+
 endmodule
 
 bind brk_ingest brk_ingest_formal_sva #(
@@ -338,7 +360,11 @@ bind brk_ingest brk_ingest_formal_sva #(
 ) u_brk_ingest_formal_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .run           (run),
     .run_start     (run_start),
+    .rec_valid     (rec_valid),
+    .acq_active    (u_timeline.acq_active_reg),
+    .acq_bank      (u_timeline.acq_bank_reg),
     .acq_start     (acq_start),
     .acq_start_bank(acq_start_bank),
     .acq_abort     (acq_abort),

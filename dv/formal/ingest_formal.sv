@@ -54,7 +54,6 @@ module ingest_formal #(
   ) u_desc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (run),
       .run_start     (run_start),
       .rec_valid     (rec_valid),
       .rec_chirp     (rec_chirp),
@@ -111,7 +110,8 @@ module ingest_formal #(
   always @(posedge clk) init_reg <= 1'b0;
   always @(*) if (init_reg) assume (!rst_n);
 
-  // Follow the banks in acquisition. A stop drops the acquisition, as in the timeline.
+  // Follow the banks in acquisition. A stop drops the acquisition and aborts
+  // its bank in the first stopped cycle, as the timeline does.
   reg  [1:0] acquiring_reg;
   reg        past_run_reg;
   wire [4:0] queued = u_desc.count_reg;
@@ -119,7 +119,7 @@ module ingest_formal #(
 
   always @(posedge clk) begin
     past_run_reg <= rst_n & run;
-    if (!rst_n || !run) begin
+    if (!rst_n) begin
       acquiring_reg <= 2'b00;
     end else begin
       if (acq_abort) acquiring_reg[acq_abort_bank] <= 1'b0;
@@ -128,15 +128,18 @@ module ingest_formal #(
     end
   end
 
-  // Drive the timeline side by its contract
+  // Drive the timeline side by its contract. Slots resolved in the last
+  // running cycle reach the queue in the first stopped cycle.
   always @(*) begin
     if (!init_reg) begin
-      if (run_start) assume (run && !past_run_reg);
+      if (run_start) assume (run && !past_run_reg && acquiring_reg == 2'b00 && queued == 5'd0 && !rd_active);
+      if (acq_start) assume (run && !run_start);
       if (acq_start) assume (!bank_busy[acq_start_bank] || (acq_abort && acq_abort_bank == acq_start_bank));
       if (acq_start) assume (acquiring_reg == 2'b00 || (acq_abort && acquiring_reg[acq_abort_bank]));
       if (acq_abort) assume (acquiring_reg[acq_abort_bank]);
+      if (!run && acquiring_reg != 2'b00) assume (acq_abort);
       if (rec_valid[0] && rec_chirp) assume (acquiring_reg[rec_bank] && !(acq_abort && acq_abort_bank == rec_bank));
-      if (!run) assume (!acq_start && rec_valid == 4'b0000);
+      if (!past_run_reg) assume (rec_valid == 4'b0000);
       assume ({1'b0, queued} + {3'd0, write_count} <= 6'd16);
     end
   end
@@ -175,7 +178,7 @@ module ingest_formal #(
   reg  [8:0] entry_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || !run || run_start) begin
+    if (!rst_n || run_start) begin
       tracking_reg <= 1'b0;
       due_reg      <= 1'b0;
     end else begin
