@@ -326,3 +326,9 @@ fixed at its cause, and the test that found it now passes.
      - ``test-regs-spec-stop-at-small``, ``test-regs-spec-stop-at-large``,
        ``test-regs-spec-stop-after-small``,
        ``test-regs-spec-stop-after-large``
+   * - V-9
+     - The register header gave the column scale g five bits
+       (``BRK_EVT1_EXP_BITS``, ``BRK_SPEC1_EXP_BITS``), so software decoding
+       it lost the upper two bits of its range of -52 to 30.
+     - Both widths are 7, as in the specification.
+     - ``test-regs-header``

@@ -130,14 +130,6 @@ other kind is not excused.
        full-length crossing (``make model-full-length``) both tracks survive,
        but each slot leaves its own walker for 11 to 18 hops around the
        crossing.
-   * - Width of the column scale in the register header
-       (``test-regs-header``)
-     - Failing test
-     - The specification places the signed column scale g in bits 54:48 of
-       record beat 1 and bits 22:16 of column beat 1, seven bits for its
-       range of -52 to 30. ``BRK_EVT1_EXP_BITS`` and ``BRK_SPEC1_EXP_BITS``
-       in ``sw/brk_rsp_regs.h`` give five, so software that decodes g with
-       ``BRK_FIELD`` loses its upper two bits.
    * - Start pending while not busy
        (``test-regs-spec-start-small``, ``test-regs-spec-start-large``)
      - Failing test

@@ -256,7 +256,7 @@
 #define BRK_EVT1_EB1_SHIFT          32
 #define BRK_EVT1_ENERGY_BITS        16
 #define BRK_EVT1_EXP_SHIFT          48
-#define BRK_EVT1_EXP_BITS           5
+#define BRK_EVT1_EXP_BITS           7
 #define BRK_EVT1_GAPS_SHIFT         56
 #define BRK_EVT1_GAPS_BITS          8
 #define BRK_EVT2_CENT_SHIFT         0
@@ -288,7 +288,7 @@
 #define BRK_SPEC1_LIVE_SHIFT        12
 #define BRK_SPEC1_VALID_SHIFT       13
 #define BRK_SPEC1_EXP_SHIFT         16
-#define BRK_SPEC1_EXP_BITS          5
+#define BRK_SPEC1_EXP_BITS          7
 #define BRK_SPEC1_GAPS_SHIFT        24
 #define BRK_SPEC1_GAPS_BITS         8
 
