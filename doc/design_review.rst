@@ -332,3 +332,18 @@ fixed at its cause, and the test that found it now passes.
        it lost the upper two bits of its range of -52 to 30.
      - Both widths are 7, as in the specification.
      - ``test-regs-header``
+   * - V-10
+     - A start waiting for ``STATUS.BUSY`` to fall: one ``STATUS`` read
+       returned START_PENDING with BUSY and RUNNING low, and a write of 0 to
+       ``CTRL.ENABLE`` in the cycle in which RUNNING was first read, or one
+       cycle earlier, left every slot generation advanced with no run. The
+       start was decided in one cycle, while the units started and RUNNING
+       rose in the next, and the track table was rebuilt one cycle later
+       still.
+     - The start cycle is the cycle after the decision. The run-start set is
+       loaded at the decision, the track table is rebuilt and every unit
+       starts in the start cycle, and a write of 0 in the start cycle gates
+       the start off. ``STATUS`` returns RUNNING and START_PENDING as they
+       stand in the access phase (specification states it).
+     - ``test-regs-spec-start-small``, ``test-regs-spec-start-large``,
+       ``test-regs-spec-cancel-small``, ``test-regs-spec-cancel-large``

@@ -115,8 +115,9 @@ Properties
        ``IRQ_STATUS`` and ``ERR_STATUS`` step as old AND NOT clear OR set, so
        a hardware set wins over a W1C clear in the same cycle, and
        ``ERR_COUNT[0]`` restarts at 1 when an error meets its clear. The active
-       sets change only in a load cycle and then take the shadow sets as they
-       stood before that cycle's write.
+       sets change only in a load cycle, where they take the shadow sets as
+       they stood before that cycle's write, or when a start is decided,
+       where they take the shadow sets as they stand in the start cycle.
    * - ``stream``
      - The FIFO holds whole columns plus the column being written, counted in
        beats, and the output beat counter stays aligned with them, so
@@ -200,8 +201,8 @@ it.
        it acquires, records a chirp only after its acquisition, acquires and
        resolves nothing while the run is stopped, aborts the acquisition in
        progress in the first stopped cycle, and keeps the descriptor queue
-       within 16 entries. ``run_start`` comes with the rise of ``run``, with
-       the queue empty and no read-out or acquisition in progress.
+       within 16 entries. ``run_start`` comes while ``run`` is low, with the
+       queue empty and no read-out or acquisition in progress.
 
 The timeline contract is checked in simulation by ``test-formal_sva_ingest``
 (below), not proved. The reader contract of ``stft`` is also asserted in simulation

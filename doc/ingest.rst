@@ -113,8 +113,9 @@ Hop events and loads
 
 ``cfg_load`` is high in the cycle the window of a hop's first slot opens,
 from hop 1 on. The per-hop set on ``hop_cfg`` is captured in the next cycle
-and kept by hop parity until the hop's event. After ``run_start`` the start
-event follows in the next cycle with the run-start set.
+and kept by hop parity until the hop's event. The start event is
+``run_start`` itself, with the run-start set, so the track table is rebuilt
+in the start cycle.
 
 The hop-end event is asserted in T_end itself, the cycle in which the hop's
 last slot is resolved. For a complete last chirp this is the cycle of its

@@ -130,20 +130,3 @@ other kind is not excused.
        full-length crossing (``make model-full-length``) both tracks survive,
        but each slot leaves its own walker for 11 to 18 hops around the
        crossing.
-   * - Start pending while not busy
-       (``test-regs-spec-start-small``, ``test-regs-spec-start-large``)
-     - Failing test
-     - A start requested while ``STATUS.BUSY`` is high should take effect
-       in the first cycle in which BUSY is low. A ``STATUS`` read returns
-       START_PENDING high with BUSY and RUNNING low in one cycle before
-       RUNNING rises, so the start comes one cycle late or BUSY falls one
-       cycle early.
-   * - Cancelled start advances the generations
-       (``test-regs-spec-cancel-small``, ``test-regs-spec-cancel-large``)
-     - Failing test
-     - ``CTRL.ENABLE`` cleared in the cycle in which a waiting start takes
-       effect (the cycle ``STATUS.RUNNING`` would rise) must cancel the
-       start. No run starts, but every slot generation in ``SLOT_STATE``
-       has advanced, as at a run start. A clear one cycle earlier does the
-       same, two cycles earlier does not, so part of the start happens in
-       the cycle before RUNNING rises (see the row above).

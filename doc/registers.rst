@@ -30,11 +30,19 @@ of ``brk_regs``, so a tuned value changes one line. The C header's
 Run control
 -----------
 
-A start takes effect in the first cycle with ``CTRL.ENABLE`` set, no write of
-0 to ``CTRL.ENABLE`` completing and ``pipeline_busy`` low. ``run`` and
-``STATUS.RUNNING`` rise in the next cycle, together with the one-cycle
-``run_start`` pulse. Writing 0 clears ``run`` in the cycle after the access
-phase.
+The start is decided in a cycle with ``CTRL.ENABLE`` set, no run, no write
+of 0 to ``CTRL.ENABLE`` completing and ``pipeline_busy`` low. It takes effect
+in the next cycle, the start cycle, in which ``run_start`` pulses and every
+unit starts. ``run`` rises in the cycle after the start cycle. A write of 0
+to ``CTRL.ENABLE`` whose access phase is the start cycle gates ``run_start``
+off, so the start is cancelled and nothing in the block starts. Writing 0
+clears ``run`` in the cycle after the access phase.
+
+A ``STATUS`` read returns RUNNING and START_PENDING as they stand in its
+access phase and BUSY as ``pipeline_busy`` stood in its setup cycle. A read
+whose access phase is the start cycle therefore returns RUNNING, and no read
+returns START_PENDING without BUSY. The next read, with its setup phase in the
+cycle after the start cycle, already sees the rebuilt track table.
 
 Shadow and active sets
 ----------------------
@@ -42,10 +50,13 @@ Shadow and active sets
 The shadow set is held in the packed layouts of ``chirp_cfg`` (``CC_*``
 fields) and ``hop_cfg`` (``HC_*`` and ``SC_*`` fields), and the active set is
 a second copy of the same registers. The active set loads at the end of every
-cycle in which ``run_start`` or ``cfg_load`` is high, from the shadow as it
-stood before a write completing in that cycle. A unit that samples
-``chirp_cfg`` or ``hop_cfg`` in the load cycle therefore sees the set in
-force before the load, and the new set is visible from the next cycle.
+cycle in which ``cfg_load`` is high, from the shadow as it stood before a
+write completing in that cycle. A unit that samples ``chirp_cfg`` or
+``hop_cfg`` in the load cycle therefore sees the set in force before the
+load, and the new set is visible from the next cycle. The run-start set is
+loaded one cycle earlier, when the start is decided, from the shadow
+including that cycle's write. It therefore equals the shadow as it stands in
+the start cycle and is in place for the units that capture it there.
 
 Interrupt and errors
 --------------------

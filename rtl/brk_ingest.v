@@ -201,19 +201,17 @@ module brk_ingest #(
       .busy        (rd_busy)
   );
 
-  // Per-hop sets, the run-start set for hop 0 and each load after it
-  reg                 start_evt_reg;
+  // Per-hop sets, the run-start set for hop 0 and each load after it. The
+  // run-start set is active from the cycle of run_start.
   reg                 load_capture_reg;
   reg                 load_parity_reg;
   reg [HOP_CFG_W-1:0] hop_set_reg      [0:1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_evt_reg    <= 1'b0;
       load_capture_reg <= 1'b0;
       load_parity_reg  <= 1'b0;
     end else begin
-      start_evt_reg    <= run_start;
       load_capture_reg <= cfg_load;
       if (cfg_load) load_parity_reg <= load_parity;
     end
@@ -223,19 +221,19 @@ module brk_ingest #(
     if (!rst_n) begin
       hop_set_reg[0] <= {HOP_CFG_W{1'b0}};
       hop_set_reg[1] <= {HOP_CFG_W{1'b0}};
-    end else if (start_evt_reg) begin
+    end else if (run_start) begin
       hop_set_reg[0] <= hop_cfg;
     end else if (load_capture_reg) begin
       hop_set_reg[load_parity_reg] <= hop_cfg;
     end
   end
 
-  // Hop events
-  assign hop_evt_valid    = start_evt_reg | hop_end;
-  assign hop_evt_start    = start_evt_reg;
-  assign hop_evt_hop      = start_evt_reg ? {HOP_W{1'b0}} : hop_end_hop;
-  assign hop_evt_last_gap = ~start_evt_reg & hop_end_last_gap;
-  assign hop_evt_cfg      = start_evt_reg ? hop_cfg : hop_set_reg[hop_end_hop[0]];
+  // Hop events, the start event in the start cycle itself
+  assign hop_evt_valid    = run_start | hop_end;
+  assign hop_evt_start    = run_start;
+  assign hop_evt_hop      = run_start ? {HOP_W{1'b0}} : hop_end_hop;
+  assign hop_evt_last_gap = ~run_start & hop_end_last_gap;
+  assign hop_evt_cfg      = run_start ? hop_cfg : hop_set_reg[hop_end_hop[0]];
 
   assign ingest_err       = {clip_event, timeline_err};
   assign busy             = (|bank_busy) | desc_pending | rd_busy;

@@ -166,8 +166,9 @@ module brk_ingest_checker #(
   else $error("cfg_load outside a run");
 
   a_start_event :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |=> hop_evt_valid && hop_evt_start)
-  else $error("no start event one cycle after run_start");
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      (hop_evt_valid && hop_evt_start) == run_start)
+  else $error("start event not in the cycle of run_start");
 
   // A stopped run resolves no slot, so the queue only drains
   a_resolve_running :

@@ -180,9 +180,11 @@ module brk_regs #(
   reg                    slverr_reg;
   reg                    enable_reg;
   reg                    run_reg;
-  reg                    run_start_reg;
+  reg                    start_reg;
   reg  [CHIRP_CFG_W-1:0] shadow_cc_reg;
   reg  [  HOP_CFG_W-1:0] shadow_hc_reg;
+  reg  [CHIRP_CFG_W-1:0] shadow_cc_next;
+  reg  [  HOP_CFG_W-1:0] shadow_hc_next;
   reg  [CHIRP_CFG_W-1:0] active_cc_reg;
   reg  [  HOP_CFG_W-1:0] active_hc_reg;
   reg  [    NUM_IRQ-1:0] irq_status_reg;
@@ -200,6 +202,7 @@ module brk_regs #(
   wire [    NUM_ERR-1:0] strb_mask;
   wire                   stop;
   wire                   start;
+  wire                   running_next;
   wire [    NUM_IRQ-1:0] irq_set;
   wire [    NUM_IRQ-1:0] irq_clear;
   wire [    NUM_ERR-1:0] err_clear;
@@ -270,8 +273,10 @@ module brk_regs #(
     end
   endgenerate
 
-  // Read data and decode, registered in the setup phase
-  assign status_value = {28'd0, enable_reg & ~run_reg, anchored, pipeline_busy, run_reg};
+  // Read data and decode, registered in the setup phase. STATUS shows RUNNING
+  // and START_PENDING as they stand in the access phase, so that a read whose
+  // access phase is the start cycle already returns RUNNING.
+  assign status_value = {28'd0, enable_reg & ~running_next, anchored, pipeline_busy, running_next};
 
   always @* begin
     read_value = 32'd0;
@@ -366,82 +371,85 @@ module brk_regs #(
     end
   end
 
-  // Run control
-  assign stop  = write && word == W_CTRL && s_apb_pstrb[0] && !s_apb_pwdata[0];
-  assign start = enable_reg & ~run_reg & ~pipeline_busy & ~stop;
+  // Run control. The start is decided in the first cycle with the request
+  // present and the pipeline idle, and takes effect in the next cycle, the
+  // start cycle. A write of 0 to ENABLE in the start cycle still cancels it,
+  // so run_start is gated by the write.
+  assign stop = write && word == W_CTRL && s_apb_pstrb[0] && !s_apb_pwdata[0];
+  assign start = enable_reg & ~run_reg & ~start_reg & ~pipeline_busy & ~stop;
+  assign running_next = run_reg | start_reg | start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_reg    <= 1'b0;
-      run_reg       <= 1'b0;
-      run_start_reg <= 1'b0;
+      enable_reg <= 1'b0;
+      run_reg    <= 1'b0;
+      start_reg  <= 1'b0;
     end else begin
       if (write && word == W_CTRL) enable_reg <= wdata[0];
       if (stop) run_reg <= 1'b0;
-      else if (start) run_reg <= 1'b1;
-      run_start_reg <= start;
+      else if (run_start) run_reg <= 1'b1;
+      start_reg <= start;
     end
   end
 
   assign run       = run_reg;
-  assign run_start = run_start_reg;
+  assign run_start = start_reg & ~stop;
 
   // Shadow set
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shadow_cc_reg <= CHIRP_RESET;
-      shadow_hc_reg <= HOP_RESET;
-    end else if (write) begin
+  always @* begin
+    shadow_cc_next = shadow_cc_reg;
+    shadow_hc_next = shadow_hc_reg;
+    if (write) begin
       case (word)
-        W_RAMP_SPACING: shadow_cc_reg[CC_SPACING_LSB+:CC_SPACING_W] <= wdata[19:0];
-        W_RAMP_TOL:     shadow_cc_reg[CC_TOL_LSB+:CC_TOL_W] <= wdata[15:0];
-        W_REANCHOR:     shadow_cc_reg[CC_REANCHOR_LSB+:4] <= clamp(wdata[3:0], 4'd2, 4'd15);
-        W_CLUTTER:      shadow_cc_reg[CC_ALPHA_LSB+:4] <= clamp(wdata[3:0], 4'd4, 4'd10);
+        W_RAMP_SPACING: shadow_cc_next[CC_SPACING_LSB+:CC_SPACING_W] = wdata[19:0];
+        W_RAMP_TOL:     shadow_cc_next[CC_TOL_LSB+:CC_TOL_W] = wdata[15:0];
+        W_REANCHOR:     shadow_cc_next[CC_REANCHOR_LSB+:4] = clamp(wdata[3:0], 4'd2, 4'd15);
+        W_CLUTTER:      shadow_cc_next[CC_ALPHA_LSB+:4] = clamp(wdata[3:0], 4'd4, 4'd10);
         W_TRACK: begin
-          shadow_hc_reg[HC_TRACK_EN]       <= wdata[0];
-          shadow_hc_reg[HC_MAX_DET_LSB+:4] <= clamp(wdata[7:4], 4'd1, 4'd8);
-          shadow_hc_reg[HC_BIRTH_LSB+:4]   <= clamp(wdata[11:8], 4'd1, 4'd15);
-          shadow_hc_reg[HC_DEATH_LSB+:4]   <= clamp(wdata[15:12], 4'd1, 4'd15);
-          shadow_hc_reg[HC_SPAN_LSB+:4]    <= clamp(wdata[19:16], 4'd1, 4'd8);
+          shadow_hc_next[HC_TRACK_EN]       = wdata[0];
+          shadow_hc_next[HC_MAX_DET_LSB+:4] = clamp(wdata[7:4], 4'd1, 4'd8);
+          shadow_hc_next[HC_BIRTH_LSB+:4]   = clamp(wdata[11:8], 4'd1, 4'd15);
+          shadow_hc_next[HC_DEATH_LSB+:4]   = clamp(wdata[15:12], 4'd1, 4'd15);
+          shadow_hc_next[HC_SPAN_LSB+:4]    = clamp(wdata[19:16], 4'd1, 4'd8);
         end
         W_CFAR: begin
-          shadow_hc_reg[HC_GUARD_LSB+:4] <= clamp(wdata[3:0], 4'd0, 4'd7);
-          shadow_hc_reg[HC_TRAIN_LSB+:4] <= clamp(wdata[7:4], 4'd1, 4'd15);
-          shadow_hc_reg[HC_SCALE_LSB+:8] <= wdata[15:8];
+          shadow_hc_next[HC_GUARD_LSB+:4] = clamp(wdata[3:0], 4'd0, 4'd7);
+          shadow_hc_next[HC_TRAIN_LSB+:4] = clamp(wdata[7:4], 4'd1, 4'd15);
+          shadow_hc_next[HC_SCALE_LSB+:8] = wdata[15:8];
         end
         W_GATE: begin
-          shadow_hc_reg[HC_GATE_R_LSB+:8] <= wdata[7:0];
-          shadow_hc_reg[HC_GATE_A_LSB+:4] <= wdata[11:8];
+          shadow_hc_next[HC_GATE_R_LSB+:8] = wdata[7:0];
+          shadow_hc_next[HC_GATE_A_LSB+:4] = wdata[11:8];
         end
         W_BAND: begin
-          shadow_hc_reg[HC_B0_LO_LSB+:8] <= wdata[7:0];
-          shadow_hc_reg[HC_B0_HI_LSB+:8] <= wdata[15:8];
-          shadow_hc_reg[HC_B1_LO_LSB+:8] <= wdata[23:16];
-          shadow_hc_reg[HC_B1_HI_LSB+:8] <= wdata[31:24];
+          shadow_hc_next[HC_B0_LO_LSB+:8] = wdata[7:0];
+          shadow_hc_next[HC_B0_HI_LSB+:8] = wdata[15:8];
+          shadow_hc_next[HC_B1_LO_LSB+:8] = wdata[23:16];
+          shadow_hc_next[HC_B1_HI_LSB+:8] = wdata[31:24];
         end
-        W_FLOOR:        shadow_hc_reg[HC_FLOOR_LSB+:16] <= wdata[15:0];
+        W_FLOOR:        shadow_hc_next[HC_FLOOR_LSB+:16] = wdata[15:0];
         W_MOTION: begin
-          shadow_hc_reg[HC_MOT_ON_LSB+:16]  <= wdata[15:0];
-          shadow_hc_reg[HC_MOT_OFF_LSB+:16] <= wdata[31:16];
+          shadow_hc_next[HC_MOT_ON_LSB+:16]  = wdata[15:0];
+          shadow_hc_next[HC_MOT_OFF_LSB+:16] = wdata[31:16];
         end
         W_STILL: begin
-          shadow_hc_reg[HC_STILL_IN_LSB+:16]  <= wdata[15:0];
-          shadow_hc_reg[HC_STILL_OUT_LSB+:16] <= wdata[31:16];
+          shadow_hc_next[HC_STILL_IN_LSB+:16]  = wdata[15:0];
+          shadow_hc_next[HC_STILL_OUT_LSB+:16] = wdata[31:16];
         end
         W_FALL: begin
-          shadow_hc_reg[HC_SWING_LSB+:7]    <= wdata[6:0];
-          shadow_hc_reg[HC_CAND_TO_LSB+:12] <= wdata[27:16];
+          shadow_hc_next[HC_SWING_LSB+:7]    = wdata[6:0];
+          shadow_hc_next[HC_CAND_TO_LSB+:12] = wdata[27:16];
         end
-        W_STILL_HOPS:   shadow_hc_reg[HC_STILL_N_LSB+:12] <= wdata[11:0];
-        W_GAP_LIMIT:    shadow_hc_reg[HC_GAP_LIM_LSB+:8] <= wdata[7:0];
+        W_STILL_HOPS:   shadow_hc_next[HC_STILL_N_LSB+:12] = wdata[11:0];
+        W_GAP_LIMIT:    shadow_hc_next[HC_GAP_LIM_LSB+:8] = wdata[7:0];
         W_DETECT: begin
-          shadow_hc_reg[HC_MIN_RANGE_LSB+:8] <= wdata[7:0];
-          shadow_hc_reg[HC_PEAK_LSB+:4]      <= clamp(wdata[11:8], 4'd1, 4'd7);
-          shadow_hc_reg[HC_SECOND_LSB+:4]    <= wdata[15:12];
+          shadow_hc_next[HC_MIN_RANGE_LSB+:8] = wdata[7:0];
+          shadow_hc_next[HC_PEAK_LSB+:4]      = clamp(wdata[11:8], 4'd1, 4'd7);
+          shadow_hc_next[HC_SECOND_LSB+:4]    = wdata[15:12];
         end
         default: begin
           if (word >= W_SLOT_CFG0 && word < W_SLOT_CFG_END) begin
-            shadow_hc_reg[HC_SLOT_LSB+SLOT_CFG_W*slot_index+:SLOT_CFG_W] <= {
+            shadow_hc_next[HC_SLOT_LSB+SLOT_CFG_W*slot_index+:SLOT_CFG_W] = {
               clamp_angle(wdata[27:24]), clamp(wdata[19:16], 4'd1, 4'd8), wdata[15:8], wdata[0]
             };
           end
@@ -450,12 +458,29 @@ module brk_regs #(
     end
   end
 
-  // Active set, loaded from the shadow as it stood before this cycle's write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_cc_reg <= CHIRP_RESET;
+      shadow_hc_reg <= HOP_RESET;
+    end else begin
+      shadow_cc_reg <= shadow_cc_next;
+      shadow_hc_reg <= shadow_hc_next;
+    end
+  end
+
+  // Active set. A hop load takes the shadow as it stood before this cycle's
+  // write. The run-start set is loaded when the start is decided, with that
+  // cycle's write, which equals the shadow as it stands in the start cycle, so
+  // the hop-0 set is in place for the units' start. A cancelled start leaves it
+  // loaded, but no run uses it before the next start loads it again.
   always @(posedge clk) begin
     if (!rst_n) begin
       active_cc_reg <= CHIRP_RESET;
       active_hc_reg <= HOP_RESET;
-    end else if (run_start_reg || cfg_load) begin
+    end else if (start) begin
+      active_cc_reg <= shadow_cc_next;
+      active_hc_reg <= shadow_hc_next;
+    end else if (cfg_load) begin
       active_cc_reg <= shadow_cc_reg;
       active_hc_reg <= shadow_hc_reg;
     end

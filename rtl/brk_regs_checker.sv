@@ -44,17 +44,19 @@ module brk_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
   else $error("pslverr outside an access phase");
 
-  // Run control
+  // Run control: run rises in the cycle after the start cycle
   a_run_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> run && !$past(run))
-  else $error("run_start not on the rise of run");
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !run ##1 run)
+  else $error("run_start not in the cycle before the rise of run");
 
   a_run_rise :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) run && !$past(
       run
   ) && $past(
       rst_n
-  ) |-> run_start)
+  ) |-> $past(
+      run_start
+  ))
   else $error("run rose without run_start");
 
   a_start_idle :

@@ -116,6 +116,7 @@ module brk_regs_formal_sva #(
     input wire [          3:0] irq_set,
     input wire [          3:0] irq_clear,
     input wire [          3:0] irq_status,
+    input wire                 start,
     input wire                 load,
     input wire [         43:0] chirp_cfg,
     input wire [HOP_CFG_W-1:0] hop_cfg,
@@ -159,8 +160,13 @@ module brk_regs_formal_sva #(
 
   f_active_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !load |=> $stable(chirp_cfg) && $stable(hop_cfg))
+      !load && !start |=> $stable(chirp_cfg) && $stable(hop_cfg))
   else $error("active set changed outside a load cycle");
+
+  f_start_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |=> chirp_cfg == shadow_cc && hop_cfg == shadow_hc)
+  else $error("run-start set differs from the shadow set of the start cycle");
 
   f_active_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,7 +190,8 @@ bind brk_regs brk_regs_formal_sva #(
     .irq_set   (irq_set),
     .irq_clear (irq_clear),
     .irq_status(irq_status_reg),
-    .load      (run_start_reg | cfg_load),
+    .start     (start),
+    .load      (cfg_load),
     .chirp_cfg (chirp_cfg),
     .hop_cfg   (hop_cfg),
     .shadow_cc (shadow_cc_reg),
@@ -337,7 +344,7 @@ module brk_ingest_formal_sva #(
 
   f_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_start |-> run && !$past(run) && queued == 5'd0 && !rd_active && !acq_active)
+      run_start |-> !run && !$past(run) && queued == 5'd0 && !rd_active && !acq_active)
   else $error("run started with a slot queued, a read-out or an acquisition in progress");
 
   f_acquire_running :

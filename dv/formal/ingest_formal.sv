@@ -132,7 +132,7 @@ module ingest_formal #(
   // running cycle reach the queue in the first stopped cycle.
   always @(*) begin
     if (!init_reg) begin
-      if (run_start) assume (run && !past_run_reg && acquiring_reg == 2'b00 && queued == 5'd0 && !rd_active);
+      if (run_start) assume (!run && !past_run_reg && acquiring_reg == 2'b00 && queued == 5'd0 && !rd_active);
       if (acq_start) assume (run && !run_start);
       if (acq_start) assume (!bank_busy[acq_start_bank] || (acq_abort && acq_abort_bank == acq_start_bank));
       if (acq_start) assume (acquiring_reg == 2'b00 || (acq_abort && acquiring_reg[acq_abort_bank]));

@@ -108,6 +108,7 @@ module regs_formal #(
   reg  [         11:0] past_addr_reg;
   reg                  past_pwrite_reg;
   reg                  past_load_reg;
+  reg                  past_start_reg;
   reg  [         43:0] past_chirp_reg;
   reg  [HOP_CFG_W-1:0] past_hop_reg;
   reg  [         43:0] past_shadow_cc_reg;
@@ -125,7 +126,8 @@ module regs_formal #(
     past_setup_reg      <= rst_n & setup;
     past_addr_reg       <= paddr;
     past_pwrite_reg     <= pwrite;
-    past_load_reg       <= run_start | cfg_load;
+    past_load_reg       <= cfg_load;
+    past_start_reg      <= u_regs.start;
     past_chirp_reg      <= chirp_cfg;
     past_hop_reg        <= hop_cfg;
     past_shadow_cc_reg  <= u_regs.shadow_cc_reg;
@@ -167,7 +169,9 @@ module regs_formal #(
           a_count_step : assert (u_regs.g_count[0].count_reg ==
                                  past_count0_reg + (past_count0_reg != 16'hFFFF));
         end
-        if (past_load_reg) begin
+        if (past_start_reg) begin
+          a_start_load : assert (chirp_cfg == u_regs.shadow_cc_reg && hop_cfg == u_regs.shadow_hc_reg);
+        end else if (past_load_reg) begin
           a_load_shadow : assert (chirp_cfg == past_shadow_cc_reg && hop_cfg == past_shadow_hc_reg);
         end else begin
           a_active_held : assert (chirp_cfg == past_chirp_reg && hop_cfg == past_hop_reg);

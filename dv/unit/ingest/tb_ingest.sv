@@ -152,17 +152,21 @@ module tb_ingest #(
     return value;
   endfunction
 
+  // Load the active sets as the register file does: the run-start set so that
+  // it is in place in the start cycle, a hop's set at its cfg_load
+  task automatic load_set(input bit first);
+    if (first) load_count = 0;
+    else load_count++;
+    chirp_cfg <= make_chirp_cfg();
+    hop_cfg   <= make_set(load_count);
+    set_of_hop[load_count] = make_set(load_count);
+    alpha_of_hop[load_count] = shadow_alpha;
+    load_cycle[load_count] = cyc;
+    shadow_alpha = 4'd4 + 4'((load_count + 1) % 7);
+  endtask
+
   always @(posedge clk) begin
-    if (run_start || cfg_load) begin
-      if (run_start) load_count = 0;
-      else load_count++;
-      chirp_cfg <= make_chirp_cfg();
-      hop_cfg   <= make_set(load_count);
-      set_of_hop[load_count] = make_set(load_count);
-      alpha_of_hop[load_count] = shadow_alpha;
-      load_cycle[load_count] = cyc;
-      shadow_alpha = 4'd4 + 4'((load_count + 1) % 7);
-    end
+    if (cfg_load) load_set(1'b0);
   end
 
   // Front end: strobes with a stream of sample sets after each
@@ -441,7 +445,7 @@ module tb_ingest #(
   always @(posedge clk) begin
     if (hop_evt_valid) begin
       if (hop_evt_start) begin
-        if (cyc != run_start_cycle + 1) fail("start event not one cycle after run_start");
+        if (cyc != run_start_cycle) fail("start event not in the cycle of run_start");
         if (hop_evt_hop != 0 || hop_evt_cfg != set_of_hop[0]) fail("start event hop or set wrong");
       end else begin
         int last_slot;
@@ -506,11 +510,12 @@ module tb_ingest #(
     while (busy) @(negedge clk);
     admitted_tags.delete();
     releases.delete();
+    load_set(1'b1);
     run_start <= 1'b1;
-    run       <= 1'b1;
     run_start_cycle = cyc;
     @(negedge clk);
     run_start <= 1'b0;
+    run       <= 1'b1;
   endtask
 
   task automatic stop_run(input string name, input int slots);
