@@ -347,3 +347,14 @@ fixed at its cause, and the test that found it now passes.
        stand in the access phase (specification states it).
      - ``test-regs-spec-start-small``, ``test-regs-spec-start-large``,
        ``test-regs-spec-cancel-small``, ``test-regs-spec-cancel-large``
+   * - V-11
+     - Large build at a spacing of 2,800: a TX1 ramp cut short by the next
+       strobe became a gap only at that strobe. The gap sample's beamformer
+       pass held the TX0 channel-vector group to its end, so the next TX0
+       chirp waited 92 cycles for admission and its chirp latency grew,
+       although a gap sample reads no channel vectors.
+     - The issue of a TX1 gap frees the TX0 group taken for its own sample
+       (specification, Below the minimum spacing, and the paced model). The
+       channel-vector ownership checker counts the sample as read at that
+       issue. T_CV is unchanged.
+     - ``test-top-large-stress-strobes``, ``test-model-timeline``

@@ -1147,9 +1147,10 @@ all of the following hold:
   a',
 * the channel-vector group of TX x is free in cycle a. The admission of a
   TX x chirp takes the group for the chirp's slow-time sample, and only the
-  release (below) of that same sample frees it again. A release in cycle a
-  frees the group in time for an admission in cycle a. Both groups are free
-  when the run starts.
+  release (below) of that same sample frees it again, or for the TX0 group
+  the issue of a TX1 gap of that sample (below). A release in cycle a frees
+  the group in time for an admission in cycle a. Both groups are free when
+  the run starts.
 * for the first chirp admitted in hop h, the tracker does not hold the
   hop-power bank of parity h mod 2 in cycle a.
 
@@ -1181,10 +1182,18 @@ where R, F and Y are defined below. V(h) denotes v of the last sample of hop h.
 m, live or gap, except for the last sample of a hop for which the tracker runs
 (see Tracker). Each release belongs to its sample m and frees only a group
 taken for sample m. A release of a gap sample therefore frees the group of a
-chirp of that sample (the live ramp of a pair with one gap), and a release of
-an older sample never frees a group whose chirp the beamformer or the tracker
-has still to read. A group is thus never written between its admission and
-the last read of the sample it held before.
+chirp of that sample (the live TX1 ramp of a pair whose TX0 ramp is a gap),
+and a release of an older sample never frees a group whose chirp the
+beamformer or the tracker has still to read. A group is thus never written
+between its admission and the last read of the sample it held before.
+
+In the large build a TX1 gap makes its sample a gap, whose channel vectors
+neither the beamformer nor the tracker reads. A TX1 gap of sample m issued in
+cycle i therefore also frees the TX0 group taken for sample m, for an
+admission from cycle i + 1. The release of sample m at v(m) + 1 still pulses
+and frees nothing. This keeps a TX0 chirp from waiting for the beamformer
+pass of a gap that resolved late, as when the next strobe cuts a TX1 ramp
+short.
 
 *Columns and features.* The column engine reads the rings of hop h until
 R(h) = V(h) + 4 + 128 S. The feature set of slot s of hop h leaves in cycle

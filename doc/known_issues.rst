@@ -61,17 +61,6 @@ other kind is not excused.
        crossed a level by as little as 1.8 parts in 10^5, and all 1,218
        envelopes equalled float64. The smallest margin lies below the largest
        error, so a case with a flatter cumulative power could miss.
-   * - Chirp latency after a cut-short TX1 ramp
-       (``test-top-large-stress-strobes``)
-     - Failing test
-     - In the large build a TX1 ramp that the next strobe cuts short (ramp
-       203, where the front end stops after 114 samples) resolves as a gap
-       only at that strobe. The rules of Below the minimum spacing in
-       ``doc/interface.rst`` then make the next TX0 chirp wait 92 cycles for
-       the release of the gap sample, and the RTL does so, while Timing says
-       the chirp latency is the same for every chirp at 2,800 cycles. The
-       model run paced predicts the cycle seen. Every other output matches.
-       The specification has to settle which rule holds.
    * - False alarms per 50 non-fall activities on the evaluation set
      - Missed target
      - ``make detect`` gave 3.3 in the small build and 23.8 in the large

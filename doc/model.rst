@@ -254,8 +254,9 @@ hop released after T_end(h) + L_DEC carries the late flag and sets ``LATE``.
 Each TX has one channel-vector group. A chirp's admission takes its TX's
 group for the chirp's slow-time sample, and the chirp of that TX admitted
 next waits for the release of exactly that sample. A gap takes no group, so
-the live ramp of a pair with one gap is freed by the release of the gap
-sample. The release of a hop's last sample follows the tracker's angle reads
+the live TX1 ramp of a pair whose TX0 ramp is a gap is freed by the release
+of the gap sample. A TX1 gap frees the TX0 group of its own sample from the
+cycle after its issue. The release of a hop's last sample follows the tracker's angle reads
 when the tracker runs. For this the model counts the peaks the tracker keeps
 from the hop power of the hop's complete chirps, which it works out ahead of
 the hop engine. The log names every chirp that waits for its group, with

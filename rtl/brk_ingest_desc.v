@@ -173,8 +173,14 @@ module brk_ingest_desc #(
   end
 
   // Channel-vector groups, each claimed at admission by its chirp's sample and
-  // freed only by the release of that sample
+  // freed by the release of that sample
   wire [CV_TAG_W-1:0] head_tag = {desc_hop_reg[CV_TAG_W-5:0], sample};
+
+  // A TX1 gap makes its sample a gap, whose channel vectors nothing reads, so
+  // its issue frees the TX0 group of the same sample at once. Waiting for the
+  // sample's release would hold the next TX0 chirp behind the gap's whole
+  // beamformer pass when the gap resolves late (a ramp cut by the next strobe).
+  wire gap_frees_tx0 = issue & head_gap & head_tx & (owner_tag_reg[0] == head_tag);
 
   genvar group;
   generate
@@ -182,6 +188,7 @@ module brk_ingest_desc #(
       localparam [0:0] GROUP_TX = group;
       wire claim = admit & (head_tx == GROUP_TX);
       wire released = cv_release & (cv_release_tag == owner_tag_reg[group]);
+      wire dropped = (GROUP_TX == 1'b0) & gap_frees_tx0;
 
       assign group_free[group] = ~tx_busy_reg[group] | released;
 
@@ -192,7 +199,7 @@ module brk_ingest_desc #(
         end else if (claim) begin
           tx_busy_reg[group]   <= 1'b1;
           owner_tag_reg[group] <= head_tag;
-        end else if (released) begin
+        end else if (released || dropped) begin
           tx_busy_reg[group] <= 1'b0;
         end
       end

@@ -14,6 +14,8 @@ module brk_rsp_checker #(
     input logic                                            admit_tx,
     input logic [                          `BRK_HOP_W-1:0] admit_hop,
     input logic [                                     3:0] admit_sample,
+    input logic                                            desc_valid,
+    input logic [                         `BRK_DESC_W-1:0] desc_data,
     input logic                                            cv_wr_en,
     input logic [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] cv_wr_addr,
     input logic                                            bf_cv_rd_en,
@@ -58,6 +60,11 @@ module brk_rsp_checker #(
   endfunction
 
   wire [NUM_TX-1:0] bf_done;
+  wire [NUM_TX-1:0] gap_done;
+  wire              tx1_gap;
+
+  // A TX1 gap makes its sample a gap, which no one reads
+  assign tx1_gap = desc_valid && desc_data[DESC_GAP] && desc_data[DESC_TX];
   wire [NUM_TX-1:0] write_new;
   wire [NUM_TX-1:0] admit_here;
 
@@ -70,6 +77,9 @@ module brk_rsp_checker #(
       assign write_new[group] = group_write && write_count[group] == '0;
       assign bf_done[group] = bf_sample_end && held[group] && held_hop[group] == bf_hop &&
           held_sample[group] == bf_sample;
+      assign gap_done[group] = tx1_gap && group == 0 && held[group] &&
+          held_hop[group] == desc_data[DESC_HOP_LSB+:HOP_W] &&
+          held_sample[group] == desc_data[DESC_SAMPLE_LSB+:4];
 
       // Pair each chirp's first write with the oldest admission still unwritten
       always_ff @(posedge clk) begin
@@ -100,7 +110,7 @@ module brk_rsp_checker #(
             held_hop[group]    <= admit_hops[group][admit_head[group]];
             held_sample[group] <= admit_samples[group][admit_head[group]];
             bf_owed[group]     <= 1'b1;
-          end else if (bf_done[group]) begin
+          end else if (bf_done[group] || gap_done[group]) begin
             bf_owed[group] <= 1'b0;
           end
 
@@ -173,6 +183,8 @@ bind brk_rsp brk_rsp_checker #(
     .admit_tx        (u_ingest.u_desc.head_tx),
     .admit_hop       (u_ingest.u_desc.desc_hop_reg),
     .admit_sample    (u_ingest.u_desc.sample),
+    .desc_valid      (desc_valid),
+    .desc_data       (desc_data),
     .cv_wr_en        (u_clutter.cv_wr_en),
     .cv_wr_addr      (u_clutter.cv_wr_addr),
     .bf_cv_rd_en     (bf_cv_rd_en),

@@ -41,6 +41,7 @@ class Pace:
         self.hop_power_done = {}
         self.tracker_hops = set()
         self.release_cycle = {}
+        self.gap_free = {}
         self.admitted_hops = set()
         self.waits = []
 
@@ -52,6 +53,11 @@ class Pace:
         if slot.gap:
             issue = earliest
             d = issue + 3 if self.last_d is None else max(issue + 3, self.last_d + 1)
+
+            # A TX1 gap frees the TX0 group of its own sample for the next cycle
+            m = 16 * slot.hop + slot.sample
+            if slot.tx == 1 and self.owner.get(0) == m:
+                self.gap_free[m] = issue + 1
         else:
             issue = self._admit(slot, earliest)
             d = issue + 4 * self.build.n + self.k_clut - 1
@@ -74,7 +80,10 @@ class Pace:
         # Wait for the release of the sample that took the TX group
         owner = self.owner.get(slot.tx)
         if owner is not None:
-            freed = self.release(owner)
+            if slot.tx == 0 and owner in self.gap_free:
+                freed = self.gap_free[owner]
+            else:
+                freed = self.release(owner)
             if freed > admit:
                 self.waits.append((slot.hop, slot.sample, slot.tx, owner, freed - admit))
             admit = max(admit, freed)

@@ -578,13 +578,22 @@ def test_timeline():
     check([pace.release(m) for m in range(4)] == [1268, 1371, 2434, 3600],
           f"small releases {[pace.release(m) for m in range(4)]}")
 
-    step("paced read-out: a gap sample releases the live ramp of its pair")
+    step("paced read-out: a TX1 gap frees the TX0 group of its sample at its issue")
     # Large build: read-out 2N + 1 = 1025, chirp to beamformer 2092, pass 599
     pace, add = pace_feed("large", {})
     admitted = [add(k, 100 + 1500 * k, k == 3) for k in range(6)]
-    # TX0 of sample 2 waits for the gap sample 1 (6989); TX1 still belongs to sample 0
-    check(admitted == [102, 1602, 4295, None, 6989, 8014], f"large admissions {admitted}")
+    # The gap of slot 3 is issued at 4602, so TX0 of sample 2 is admitted when
+    # it is due (6102) instead of at the release of the gap sample 1 (6989)
+    check(admitted == [102, 1602, 4295, None, 6102, 7602], f"large admissions {admitted}")
     check([pace.release(m) for m in range(2)] == [4295, 6989],
+          f"large releases {[pace.release(m) for m in range(2)]}")
+
+    step("paced read-out: a gap sample releases the live TX1 ramp of its pair")
+    pace, add = pace_feed("large", {})
+    admitted = [add(k, 100 + 1200 * k, k == 2) for k in range(6)]
+    # TX1 of sample 2 waits for the release of the gap sample 1 (6688)
+    check(admitted == [102, 1302, None, 3995, 5020, 6688], f"large admissions {admitted}")
+    check([pace.release(m) for m in range(2)] == [3995, 6688],
           f"large releases {[pace.release(m) for m in range(2)]}")
 
     step("paced read-out: the tracker's angle reads hold the last sample of a hop")
