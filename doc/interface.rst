@@ -431,14 +431,15 @@ Run control
 
 Writing 1 to ``CTRL.ENABLE`` requests a run. The run starts in the first cycle
 in which the request is present and ``STATUS.BUSY`` is low; until then
-``STATUS.START_PENDING`` is high. A ``STATUS`` read returns the bits of its
-access-phase cycle, so a read whose access phase is the start cycle returns
-RUNNING high and START_PENDING low, and the next read already sees every
-effect of the start. When the run starts, the active set loads,
+``STATUS.START_PENDING`` is high. When the run starts, the active set loads,
 the hop number returns to 0, the timeline waits for its anchor, every clutter
 background is marked for seeding, every ring fill count, centroid, feature
 history and event state is cleared, and the track table is rebuilt from the
 manual slot settings with every generation number advanced.
+
+A ``STATUS`` read returns the bits of its access-phase cycle. A read whose
+access phase is the start cycle therefore returns RUNNING high and
+START_PENDING low, and the next read already sees every effect of the start.
 
 Writing 0 to ``CTRL.ENABLE`` stops the run in the next cycle. Acquisition
 stops at once, and a ramp in acquisition is dropped. Every slot resolved
