@@ -304,3 +304,57 @@ fixed at its cause, and the test that found it now passes.
        flags were unknown while idle and reached the FFT core's control.
      - The flags are reset and qualified by their valid bit.
      - ``test-top-small-static-x``
+   * - V-7
+     - A reset of a single cycle in mid-traffic left the ports as specified,
+       but assertions of the register, tracker, feature and column-engine
+       checkers fired in the cycle after it.
+     - The disable condition of a concurrent assertion reads ``rst_n`` after
+       the clock edge, so an attempt that started in the reset cycle ran on.
+       Each checker now also disables on ``rst_n`` as sampled by a flop.
+     - ``test-regs-spec-reset-short-small``,
+       ``test-regs-spec-reset-short-large``
+   * - V-8
+     - ``CTRL.ENABLE`` cleared with its access phase in the cycle of a hop's
+       last sample set or the cycle after: the hop-end event reached the
+       event unit, but the stop cleared the slot queue before the last chirp
+       was admitted to read-out. The hop's feature sets never came, so no
+       record left and ``STATUS.BUSY`` stayed high for good.
+     - The slot queue drains after a stop, so every slot resolved before it
+       is read out, and the stop aborts the bank of the acquisition it drops
+       (specification states it). A stop from one cycle before to three
+       cycles after the hop end was run.
+     - ``test-regs-spec-stop-at-small``, ``test-regs-spec-stop-at-large``,
+       ``test-regs-spec-stop-after-small``,
+       ``test-regs-spec-stop-after-large``
+   * - V-9
+     - The register header gave the column scale g five bits
+       (``BRK_EVT1_EXP_BITS``, ``BRK_SPEC1_EXP_BITS``), so software decoding
+       it lost the upper two bits of its range of -52 to 30.
+     - Both widths are 7, as in the specification.
+     - ``test-regs-header``
+   * - V-10
+     - A start waiting for ``STATUS.BUSY`` to fall: one ``STATUS`` read
+       returned START_PENDING with BUSY and RUNNING low, and a write of 0 to
+       ``CTRL.ENABLE`` in the cycle in which RUNNING was first read, or one
+       cycle earlier, left every slot generation advanced with no run. The
+       start was decided in one cycle, while the units started and RUNNING
+       rose in the next, and the track table was rebuilt one cycle later
+       still.
+     - The start cycle is the cycle after the decision. The run-start set is
+       loaded at the decision, the track table is rebuilt and every unit
+       starts in the start cycle, and a write of 0 in the start cycle gates
+       the start off. ``STATUS`` returns RUNNING and START_PENDING as they
+       stand in the access phase (specification states it).
+     - ``test-regs-spec-start-small``, ``test-regs-spec-start-large``,
+       ``test-regs-spec-cancel-small``, ``test-regs-spec-cancel-large``
+   * - V-11
+     - Large build at a spacing of 2,800: a TX1 ramp cut short by the next
+       strobe became a gap only at that strobe. The gap sample's beamformer
+       pass held the TX0 channel-vector group to its end, so the next TX0
+       chirp waited 92 cycles for admission and its chirp latency grew,
+       although a gap sample reads no channel vectors.
+     - The issue of a TX1 gap frees the TX0 group taken for its own sample
+       (specification, Below the minimum spacing, and the paced model). The
+       channel-vector ownership checker counts the sample as read at that
+       issue. T_CV is unchanged.
+     - ``test-top-large-stress-strobes``, ``test-model-timeline``

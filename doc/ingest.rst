@@ -113,8 +113,9 @@ Hop events and loads
 
 ``cfg_load`` is high in the cycle the window of a hop's first slot opens,
 from hop 1 on. The per-hop set on ``hop_cfg`` is captured in the next cycle
-and kept by hop parity until the hop's event. After ``run_start`` the start
-event follows in the next cycle with the run-start set.
+and kept by hop parity until the hop's event. The start event is
+``run_start`` itself, with the run-start set, so the track table is rebuilt
+in the start cycle.
 
 The hop-end event is asserted in T_end itself, the cycle in which the hop's
 last slot is resolved. For a complete last chirp this is the cycle of its
@@ -128,10 +129,14 @@ the chirp's last sample set.
 Run stop
 --------
 
-When ``run`` falls, the acquisition in progress, every waiting chirp, the
-slot queue and the timeline state are cleared in the next cycle, and an
-admitted read-out runs to its end. ``busy`` stays high while any bank is
-in use, a read-out is in its pipeline or a slot waits for its descriptor.
+When ``run`` falls, the acquisition in progress is dropped and its bank is
+aborted in the first stopped cycle, and the timeline state is cleared. The
+slot queue is not cleared. It keeps issuing the slots resolved before the
+stop, so a chirp that completed in the last running cycle is still read out.
+This matters for the last chirp of a hop: its hop-end event has already
+reached the event unit, which would otherwise wait for the hop's feature sets
+for good. ``busy`` stays high while any bank is in use, a read-out is in its
+pipeline or a slot waits for its descriptor.
 
 Verification
 ------------

@@ -119,52 +119,3 @@ other kind is not excused.
        full-length crossing (``make model-full-length``) both tracks survive,
        but each slot leaves its own walker for 11 to 18 hops around the
        crossing.
-   * - Width of the column scale in the register header
-       (``test-regs-header``)
-     - Failing test
-     - The specification places the signed column scale g in bits 54:48 of
-       record beat 1 and bits 22:16 of column beat 1, seven bits for its
-       range of -52 to 30. ``BRK_EVT1_EXP_BITS`` and ``BRK_SPEC1_EXP_BITS``
-       in ``sw/brk_rsp_regs.h`` give five, so software that decodes g with
-       ``BRK_FIELD`` loses its upper two bits.
-   * - Run stopped in the cycle of a hop end or the cycle after
-       (``test-regs-spec-stop-at-small``, ``test-regs-spec-stop-at-large``,
-       ``test-regs-spec-stop-after-small``,
-       ``test-regs-spec-stop-after-large``)
-     - Failing test
-     - A write of 0 to ``CTRL.ENABLE`` whose access phase is in the cycle
-       of the N-th sample set of a hop's last ramp, or in the cycle after,
-       stops the run after the hop has ended, so its records must be
-       released at T_end + L_DEC. No record leaves, ``HOP_DONE`` stays
-       clear and ``STATUS.BUSY`` stays high for good, so the block never
-       starts another run. A stop two or more cycles after the hop end
-       releases the records on time.
-   * - Start pending while not busy
-       (``test-regs-spec-start-small``, ``test-regs-spec-start-large``)
-     - Failing test
-     - A start requested while ``STATUS.BUSY`` is high should take effect
-       in the first cycle in which BUSY is low. A ``STATUS`` read returns
-       START_PENDING high with BUSY and RUNNING low in one cycle before
-       RUNNING rises, so the start comes one cycle late or BUSY falls one
-       cycle early.
-   * - Cancelled start advances the generations
-       (``test-regs-spec-cancel-small``, ``test-regs-spec-cancel-large``)
-     - Failing test
-     - ``CTRL.ENABLE`` cleared in the cycle in which a waiting start takes
-       effect (the cycle ``STATUS.RUNNING`` would rise) must cancel the
-       start. No run starts, but every slot generation in ``SLOT_STATE``
-       has advanced, as at a run start. A clear one cycle earlier does the
-       same, two cycles earlier does not, so part of the start happens in
-       the cycle before RUNNING rises (see the row above).
-   * - Bound checkers across a reset of one cycle
-       (``test-regs-spec-reset-short-small``,
-       ``test-regs-spec-reset-short-large``)
-     - Failing test
-     - A reset held for a single cycle in mid-traffic leaves every register
-       at its reset value and no beat on either stream, as specified, but
-       assertions of the bound checkers fire in the cycle after it: the
-       register checker (irq against IRQ_STATUS and IRQ_ENABLE, an error
-       event and an interrupt set lost), the tracker's table-change check,
-       the feature unit's column read pass and, in the large build, the
-       column engine's ring reads. A reset of six cycles passes. The
-       checkers' code was not read.

@@ -35,6 +35,9 @@ The model writes its results into the same folder:
      - The ring sample of every slot for every slow-time sample
    * - ``exp_columns.txt``, ``exp_records.txt``
      - The spectrogram and record streams, beat by beat
+   * - ``exp_records_formed.txt``
+     - Every record formed, whether it reaches the sink or not, each line
+       led by 1 for a kept record and 0 for a dropped one
    * - ``exp_timing.txt``
      - T_end(h) of every completed hop
    * - ``exp_status.txt``
@@ -58,8 +61,8 @@ After a simulation you check the columns against float64 with::
 
 The check reads ``act_ring.txt`` and ``act_columns.txt`` (and
 ``act_records.txt`` if present). It rebuilds each column's input from the
-ring, derives the fill count from the generation in the column headers, and
-compares the column with SciPy's periodic Hann window and a float64 DFT. The
+ring, derives the fill count from the generation in the column headers and
+the records, and compares the column with SciPy's periodic Hann window and a float64 DFT. The
 exponent e is recomputed from the windowed samples of the ring, and the
 column shift is taken as s = g - 2e + 52 from the column scale g in the
 header. It checks the following:
@@ -73,6 +76,12 @@ header. It checks the following:
 * the centroid and both envelopes within one bin of the float64 values, for
   a column whose ring is full and for the record of a valid column above the
   floor. A partly filled column is never valid, so it reports no features.
+
+When the FIFOs drop items, the generations of the hops whose record and
+column were both dropped are taken from ``exp_records_formed.txt``, and the
+reported features of a valid column whose record the model expects to be
+dropped are not compared. The check prints how many such columns it left
+out.
 
 ``make model-envelope-margin`` runs the plant and the model on every case in
 ``dv/tests/cases`` and compares the envelopes of each full column with
@@ -137,6 +146,12 @@ Self-tests
        detections from one range bin, birth, gated births, births refused
        near the run's earlier claims, following, holding, a held slot's
        pick inside its span, shadowing and death
+   * - ``stalls``
+     - Drops under sink stall windows worked by hand: a record FIFO filled
+       exactly, a FIFO drained after a window, a column FIFO that keeps
+       three columns, and the cases the model must refuse (an item entering
+       while a full FIFO may still drain, a window edge inside a column's
+       entry, overlapping windows)
    * - ``end-to-end``
      - Both builds on synthetic cases with manual slots, run time, the
        accuracy check on the model's own columns and its failure on a column
@@ -207,6 +222,19 @@ The model fails, rather than guessing, in these cases:
   (``evt_stall_until``, ``spec_stall_until``). Drops while the sink is
   stalled are modelled. Random backpressure is taken to drain both FIFOs
   between hops, so it drops nothing.
+* A record or column whose drop under stall windows (``evt_stalls``,
+  ``spec_stalls``) depends on timing. The model bounds the fill of the FIFO
+  when an item's first beat is written: at most every beat kept since the
+  FIFO was last surely empty, and at least that less one beat for each cycle
+  outside the windows since then. A record enters in the 4S cycles from its
+  hop's release and a column from T_end(h) to the same end. The FIFO is
+  surely empty once the sink has been ready for as many cycles as it holds
+  beats, plus 16, after the last entry (four times as many plus 64 with
+  random backpressure), and a window edge may move the sink's ready by two
+  cycles. The item is kept when the upper bound leaves room for it and
+  dropped when the lower bound does not, and the model fails otherwise.
+  Stall windows are not modelled together with a stall until a cycle or a
+  reset.
 
 The model does not produce cycle timing beyond T_end(h), the release time and
 the status sampling cycle, except in a paced case. It does not model the
@@ -226,8 +254,9 @@ hop released after T_end(h) + L_DEC carries the late flag and sets ``LATE``.
 Each TX has one channel-vector group. A chirp's admission takes its TX's
 group for the chirp's slow-time sample, and the chirp of that TX admitted
 next waits for the release of exactly that sample. A gap takes no group, so
-the live ramp of a pair with one gap is freed by the release of the gap
-sample. The release of a hop's last sample follows the tracker's angle reads
+the live TX1 ramp of a pair whose TX0 ramp is a gap is freed by the release
+of the gap sample. A TX1 gap frees the TX0 group of its own sample from the
+cycle after its issue. The release of a hop's last sample follows the tracker's angle reads
 when the tracker runs. For this the model counts the peaks the tracker keeps
 from the hop power of the hop's complete chirps, which it works out ahead of
 the hop engine. The log names every chirp that waits for its group, with

@@ -9,7 +9,6 @@ module brk_ingest_desc #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire                     run,
     input  wire                     run_start,
     input  wire [              3:0] rec_valid,
     input  wire                     rec_chirp,
@@ -105,10 +104,11 @@ module brk_ingest_desc #(
   wire tx_free = head_tx ? group_free[NUM_TX-1] : group_free[0];
   wire hop_power_free = ~hp_bank_busy[desc_hop_reg[0]];
 
-  // Admit a chirp only when everything its read-out writes has been released
-  wire admit = run & head_valid & head_chirp & ~rd_active & tx_free &
-      (~first_chirp | hop_power_free);
-  wire issue = run & head_valid & (~head_chirp | admit);
+  // Admit a chirp only when everything its read-out writes has been released.
+  // The queue drains after a stop, so every slot resolved before it is read
+  // out and the last slot of a hop that ended before it reaches the tracker.
+  wire admit = head_valid & head_chirp & ~rd_active & tx_free & (~first_chirp | hop_power_free);
+  wire issue = head_valid & (~head_chirp | admit);
 
   // Descriptor fields
   wire head_gap = ~head_chirp;
@@ -135,7 +135,7 @@ module brk_ingest_desc #(
   integer slot;
 
   always @(posedge clk) begin
-    if (!rst_n || !run || run_start) begin
+    if (!rst_n || run_start) begin
       write_ptr_reg <= {PTR_W{1'b0}};
       read_ptr_reg  <= {PTR_W{1'b0}};
       count_reg     <= {COUNT_W{1'b0}};
@@ -173,8 +173,14 @@ module brk_ingest_desc #(
   end
 
   // Channel-vector groups, each claimed at admission by its chirp's sample and
-  // freed only by the release of that sample
+  // freed by the release of that sample
   wire [CV_TAG_W-1:0] head_tag = {desc_hop_reg[CV_TAG_W-5:0], sample};
+
+  // A TX1 gap makes its sample a gap, whose channel vectors nothing reads, so
+  // its issue frees the TX0 group of the same sample at once. Waiting for the
+  // sample's release would hold the next TX0 chirp behind the gap's whole
+  // beamformer pass when the gap resolves late (a ramp cut by the next strobe).
+  wire gap_frees_tx0 = issue & head_gap & head_tx & (owner_tag_reg[0] == head_tag);
 
   genvar group;
   generate
@@ -182,6 +188,7 @@ module brk_ingest_desc #(
       localparam [0:0] GROUP_TX = group;
       wire claim = admit & (head_tx == GROUP_TX);
       wire released = cv_release & (cv_release_tag == owner_tag_reg[group]);
+      wire dropped = (GROUP_TX == 1'b0) & gap_frees_tx0;
 
       assign group_free[group] = ~tx_busy_reg[group] | released;
 
@@ -192,7 +199,7 @@ module brk_ingest_desc #(
         end else if (claim) begin
           tx_busy_reg[group]   <= 1'b1;
           owner_tag_reg[group] <= head_tag;
-        end else if (released) begin
+        end else if (released || dropped) begin
           tx_busy_reg[group] <= 1'b0;
         end
       end
@@ -207,7 +214,6 @@ module brk_ingest_desc #(
     if (rd_release) bank_busy_next[rd_bank] = 1'b0;
     if (acq_abort) bank_busy_next[acq_abort_bank] = 1'b0;
     if (acq_start) bank_busy_next[acq_start_bank] = 1'b1;
-    if (!run) bank_busy_next = bank_busy_next & ({rd_bank, ~rd_bank} & {2{rd_active}});
   end
 
   always @(posedge clk) begin

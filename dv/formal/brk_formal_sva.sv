@@ -116,6 +116,7 @@ module brk_regs_formal_sva #(
     input wire [          3:0] irq_set,
     input wire [          3:0] irq_clear,
     input wire [          3:0] irq_status,
+    input wire                 start,
     input wire                 load,
     input wire [         43:0] chirp_cfg,
     input wire [HOP_CFG_W-1:0] hop_cfg,
@@ -159,8 +160,13 @@ module brk_regs_formal_sva #(
 
   f_active_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !load |=> $stable(chirp_cfg) && $stable(hop_cfg))
+      !load && !start |=> $stable(chirp_cfg) && $stable(hop_cfg))
   else $error("active set changed outside a load cycle");
+
+  f_start_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |=> chirp_cfg == shadow_cc && hop_cfg == shadow_hc)
+  else $error("run-start set differs from the shadow set of the start cycle");
 
   f_active_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,7 +190,8 @@ bind brk_regs brk_regs_formal_sva #(
     .irq_set   (irq_set),
     .irq_clear (irq_clear),
     .irq_status(irq_status_reg),
-    .load      (run_start_reg | cfg_load),
+    .start     (start),
+    .load      (cfg_load),
     .chirp_cfg (chirp_cfg),
     .hop_cfg   (hop_cfg),
     .shadow_cc (shadow_cc_reg),
@@ -266,7 +273,11 @@ module brk_ingest_formal_sva #(
 ) (
     input wire        clk,
     input wire        rst_n,
+    input wire        run,
     input wire        run_start,
+    input wire [ 3:0] rec_valid,
+    input wire        acq_active,
+    input wire        acq_bank,
     input wire        acq_start,
     input wire        acq_start_bank,
     input wire        acq_abort,
@@ -331,6 +342,24 @@ module brk_ingest_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, queued} + {3'd0, write_count} <= 6'd16)
   else $error("descriptor queue overflow");
 
+  f_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_start |-> !run && !$past(run) && queued == 5'd0 && !rd_active && !acq_active)
+  else $error("run started with a slot queued, a read-out or an acquisition in progress");
+
+  f_acquire_running :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_start |-> run && !run_start)
+  else $error("acquisition started outside a run");
+
+  f_stop_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run && acq_active |-> acq_abort && acq_abort_bank == acq_bank)
+  else $error("acquisition of bank %0d not aborted at the stop", acq_bank);
+
+  f_resolve_running :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != 4'b0000 |-> $past(run))
+  else $error("slot resolved while the run was stopped");
+
 endmodule
 
 bind brk_ingest brk_ingest_formal_sva #(
@@ -338,7 +367,11 @@ bind brk_ingest brk_ingest_formal_sva #(
 ) u_brk_ingest_formal_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .run           (run),
     .run_start     (run_start),
+    .rec_valid     (rec_valid),
+    .acq_active    (u_timeline.acq_active_reg),
+    .acq_bank      (u_timeline.acq_bank_reg),
     .acq_start     (acq_start),
     .acq_start_bank(acq_start_bank),
     .acq_abort     (acq_abort),

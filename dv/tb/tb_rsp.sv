@@ -103,6 +103,8 @@ module tb_rsp #(
   longint spec_stall_until = -1;
   int     evt_ready_pct = 100;
   int     spec_ready_pct = 100;
+  longint evt_stalls[$];
+  longint spec_stalls[$];
   bit     idle_x = 1'b0;
 
   // Stimulus queues
@@ -226,6 +228,15 @@ module tb_rsp #(
     while ($fgets(line, fd) > 0) begin
       words = split(trim(line));
       if (words.size() >= 2) settings[words[0]] = words[1];
+
+      // Read stall windows as pairs of first and end cycle
+      if (words.size() >= 3 && (words[0] == "evt_stalls" || words[0] == "spec_stalls")) begin
+        if (words.size() % 2 != 1) $fatal(1, "%s needs pairs of cycles", words[0]);
+        for (int i = 1; i < words.size(); i++) begin
+          if (words[0] == "evt_stalls") evt_stalls.push_back(words[i].atoi());
+          else spec_stalls.push_back(words[i].atoi());
+        end
+      end
     end
     $fclose(fd);
     budget = settings.exists("budget") ? settings["budget"].atoi() : 1000000;
@@ -335,8 +346,19 @@ module tb_rsp #(
 
   logic [2:0] post_reset_step = 3'd0;
 
-  function automatic bit ready_now(longint cycle, longint stall_until, int percent);
-    if (cycle < stall_until) return 1'b0;
+  function automatic bit in_stall(longint cycle, bit column);
+    if (column) begin
+      for (int i = 0; i + 1 < spec_stalls.size(); i += 2)
+        if (cycle >= spec_stalls[i] && cycle < spec_stalls[i+1]) return 1'b1;
+    end else begin
+      for (int i = 0; i + 1 < evt_stalls.size(); i += 2)
+        if (cycle >= evt_stalls[i] && cycle < evt_stalls[i+1]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit ready_now(longint cycle, longint stall_until, int percent, bit stalled);
+    if (cycle < stall_until || stalled) return 1'b0;
     if (percent >= 100) return 1'b1;
     return ($urandom_range(99) < percent);
   endfunction
@@ -422,8 +444,8 @@ module tb_rsp #(
     end
 
     // Sink readiness
-    evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct);
-    spec_tready <= ready_now(cycle, spec_stall_until, spec_ready_pct);
+    evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct, in_stall(cycle, 1'b0));
+    spec_tready <= ready_now(cycle, spec_stall_until, spec_ready_pct, in_stall(cycle, 1'b1));
   endtask
 
   // ------------------------------------------------------------------
@@ -433,7 +455,7 @@ module tb_rsp #(
   int          record_beat = 0;
   bit          record_presented = 1'b0;
   int          hop_beats_left = 0;
-  bit          evt_drops_expected = 1'b0;
+  int          record_slot = -1;
   bit          evt_valid_before = 1'b0;
   longint      record_hop = -1;
   bit          record_hop_seen = 1'b0;
@@ -477,6 +499,22 @@ module tb_rsp #(
     end
   endtask
 
+  // Records the model keeps for the hop at the head of the expected queue
+  function automatic int kept_records(longint hop);
+    fields_t     words;
+    logic [63:0] beat0;
+    int          count = 0;
+    int          slot_before = -1;
+    foreach (exp_records[i]) begin
+      words = split(exp_records[i]);
+      beat0 = words[0].atohex();
+      if (beat0[31:0] != hop[31:0] || int'(beat0[35:32]) <= slot_before) break;
+      slot_before = beat0[35:32];
+      count++;
+    end
+    return count;
+  endfunction
+
   task automatic count_record(logic [63:0] beat0, logic [63:0] beat3);
     covered[$sformatf("event state %0d", beat0[46:44])]++;
     if (beat0[47]) covered["record live"]++;
@@ -497,21 +535,26 @@ module tb_rsp #(
       record_presented = 1'b0;
       evt_valid_before = 1'b0;
       record_hop_seen = 1'b0;
+      record_slot = -1;
       hop_beats_left = 0;
     end else begin
       // Note the cycle in which a hop's first record beat is presented
       if (evt_tvalid && record_beat == 0 && !record_presented) begin
         record_presented = 1'b1;
-        if (!record_hop_seen || evt_tdata[31:0] != record_hop[31:0]) begin
+        // A run started again can repeat a hop number, so a slot that does
+        // not follow the last one also starts a new hop
+        if (!record_hop_seen || evt_tdata[31:0] != record_hop[31:0] ||
+            int'(evt_tdata[35:32]) <= record_slot) begin
           record_hop = evt_tdata[31:0];
           record_hop_seen = 1'b1;
           check_release(record_hop, cycle, !evt_valid_before);
-          hop_beats_left = 4 * NUM_SLOTS;
+          hop_beats_left = 4 * kept_records(record_hop);
         end
+        record_slot = evt_tdata[35:32];
       end
 
-      // The records of a hop follow each other without gaps
-      if (hop_beats_left > 0 && !evt_tvalid && !evt_drops_expected) begin
+      // The kept records of a hop follow each other without gaps
+      if (hop_beats_left > 0 && !evt_tvalid) begin
         $display("ERROR: gap in the records of hop %0d at cycle %0d with %0d beats left",
                  record_hop, cycle, hop_beats_left);
         errors++;
@@ -616,8 +659,10 @@ module tb_rsp #(
       errors++;
     end
 
-    // Hop power of the previous hop is final once a new hop shows up
-    if (hp_open && hop != hp_hop) emit_hop_power();
+    // Hop power of the previous hop is final once a new hop shows up. A run
+    // restarted after a stop can repeat the hop number, so a first ramp also
+    // closes it.
+    if (hp_open && (hop != hp_hop || first)) emit_hop_power();
     if (!hp_open) begin
       hp_open = 1'b1;
       hp_hop = hop;
@@ -891,13 +936,6 @@ module tb_rsp #(
     load_lines("exp_status.txt", exp_status, 1'b1);
     note_final_records();
     open_outputs();
-    foreach (exp_status[i]) begin
-      words = split(exp_status[i]);
-      if (words.size() == 2 && words[0] == "ERR_STATUS") begin
-        value = words[1].atohex();
-        evt_drops_expected = value[10];
-      end
-    end
     $display("tb: %0d ADC lines, %0d timed writes, expecting %0d records, %0d columns, %0d ring samples, %0d chirps",
              adc_cycle.size(), apb_cycle.size(), exp_records.size(), exp_columns.size(),
              exp_ring.size(), exp_chirps.size());
