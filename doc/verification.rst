@@ -711,14 +711,12 @@ column is compared with the model, and so are the error counters.
      - 925,244
      - Three occupants and a fall, four faults in every hop from 1 to 7 (17
        PAIR_GAP samples), hop 2 ending in a gap, a restart at ramp 276 (hop
-       8) shifted by 1,262 cycles. Listed in the known issues: a TX1 ramp
-       cut short by the next strobe makes the next TX0 chirp wait 92 cycles.
+       8) shifted by 1,262 cycles. A TX1 ramp cut short by the next strobe
+       (ramp 203) must not delay the next TX0 chirp.
 
 The mixed cases put the three draws above into one run: register writes at
 random cycles and around load cycles, strobe faults with a restart, and
-stall windows on both sinks. In the large build the generator moves a cut
-short on a TX1 ramp to the TX0 ramp before it, so that the known issue of
-``top-large-stress-strobes`` does not hide the other checks.
+stall windows on both sinks.
 
 The run cases clear ``CTRL.ENABLE`` in a random ramp, at random half of the
 time inside an acquisition, and set it again 2 to 32 ramp spacings later,
@@ -761,8 +759,7 @@ The timeline cases draw strobe faults as the strobe cases do and rewrite
 ``RAMP_TOL`` (7 to the largest legal value) and ``REANCHOR`` (1 to 5, where
 1 is stored as 2) twice in every hop at random cycles. Whether an early
 strobe is accepted or stray, when a window closes on a missing strobe and
-when the restarted sequence re-anchors then depend on the value in force. As
-in the mixed cases, only TX0 ramps are cut short in the large build.
+when the restarted sequence re-anchors then depend on the value in force.
 
 .. list-table::
    :header-rows: 1

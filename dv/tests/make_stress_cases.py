@@ -227,25 +227,6 @@ def strobes_case(build, seed, hops, per_hop):
     return case
 
 
-def tx0_cuts_only(case):
-    """Cut only TX0 ramps short in the large build.
-
-    A TX1 ramp cut short by the next strobe is the known issue of
-    large_stress_strobes, so other cases move such a cut to the TX0 ramp
-    before it to keep their own checks.
-    """
-    restart = [fault["ramp"] for fault in case["faults"] if fault["type"] == "restart"]
-    for fault in case["faults"]:
-        cut = fault["type"] == "cut_short" or fault["type"] == "stop" and fault["count"] == 1
-        if case["build"] != "large" or not cut:
-            continue
-
-        # A restart starts the front end again at TX0
-        first = max([0] + [ramp for ramp in restart if ramp <= fault["ramp"]])
-        if (fault["ramp"] - first) % 2:
-            fault["ramp"] -= 1
-
-
 def mixed_case(build, seed, hops):
     """Register writes, strobe faults and sink stalls in one run."""
     rng = random.Random(seed)
@@ -259,7 +240,6 @@ def mixed_case(build, seed, hops):
     case["jitter"] = faults["jitter"]
     case["faults"] = faults["faults"]
     case["extra_ramps"] = faults["extra_ramps"]
-    tx0_cuts_only(case)
     case["registers"] += [write for write in faults["registers"] if write["name"] == "REANCHOR"]
     case["flags"] = stalls["flags"]
     return case
@@ -301,7 +281,6 @@ def timeline_case(build, seed, hops, per_hop):
     ramps = RAMPS_PER_HOP[build]
     case = strobes_case(build, rng.randrange(1000), hops, per_hop)
     case["seed"] = seed
-    tx0_cuts_only(case)
 
     # Keep the tolerance below half the spacing less one ramp of samples
     samples = 256 if build == "small" else 512
@@ -361,7 +340,6 @@ def status_case(build, seed, hops, per_hop):
     case["seed"] = seed
     faults = [fault for fault in case["faults"] if fault["type"] != "restart"]
     case["extra_ramps"] = 0
-    tx0_cuts_only(dict(case, faults=faults))
 
     # Two bursts of stray sample sets, each long enough to saturate STRAY
     burst = 80000
