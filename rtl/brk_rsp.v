@@ -7,21 +7,21 @@ module brk_rsp #(
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire        adc_valid,
-    input  wire [`BRK_ADC_DATA_W-1:0] adc_data,
-    input  wire        adc_ramp_start,
-    input  wire        adc_tx_index,
+    input wire                       adc_valid,
+    input wire [`BRK_ADC_DATA_W-1:0] adc_data,
+    input wire                       adc_ramp_start,
+    input wire                       adc_tx_index,
 
     input  wire [11:0] s_apb_paddr,
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
     input  wire        s_apb_pwrite,
     input  wire [31:0] s_apb_pwdata,
-    input  wire [3:0]  s_apb_pstrb,
-    input  wire [2:0]  s_apb_pprot,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
     output wire [31:0] s_apb_prdata,
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
@@ -36,11 +36,11 @@ module brk_rsp #(
     output wire [31:0] m_axis_spec_tdata,
     output wire        m_axis_spec_tlast,
 
-    output wire        irq
+    output wire irq
 );
 
-`include "brk_defs.vh"
-`include "brk_params.vh"
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
 
   // Stop elaboration for any build other than the two legal ones
   localparam LARGE_BUILD = (NUM_TX == 2) && (SAMPLES_PER_RAMP == 512) && (NUM_SLOTS == 8);
@@ -71,35 +71,35 @@ module brk_rsp #(
   endgenerate
 
   // Register file and run control
-  wire                      run;
-  wire                      run_start;
-  wire [CHIRP_CFG_W-1:0]    chirp_cfg;
-  wire [HOP_CFG_W-1:0]      active_hop_cfg;
-  wire                      cfg_load;
-  wire [HOP_W-1:0]          hop_number;
-  wire                      anchored;
-  wire [HOP_W-1:0]          last_hop;
-  wire [ING_ERR_W-1:0]      ingest_err;
-  wire                      late_event;
-  wire                      evt_drop_event;
-  wire                      spec_drop_event;
-  wire                      hop_done_event;
-  wire                      alarm_event;
-  wire                      candidate_event;
-  wire [NUM_SLOTS-1:0]      alarm_slots;
-  wire [NUM_SLOTS*3-1:0]    slot_event_state;
-  wire [NUM_SLOTS-1:0]      slot_held;
-  wire [TABLE_W-1:0]        track_table;
-  wire                      busy_ingest;
-  wire                      busy_rfft;
-  wire                      busy_clutter;
-  wire                      busy_track;
-  wire                      busy_bf;
-  wire                      busy_stft;
-  wire                      busy_feat;
-  wire                      busy_event;
-  wire                      pipeline_busy;
-  wire [NUM_ERR-1:0]        err_event;
+  wire                   run;
+  wire                   run_start;
+  wire [CHIRP_CFG_W-1:0] chirp_cfg;
+  wire [  HOP_CFG_W-1:0] active_hop_cfg;
+  wire                   cfg_load;
+  wire [      HOP_W-1:0] hop_number;
+  wire                   anchored;
+  wire [      HOP_W-1:0] last_hop;
+  wire [  ING_ERR_W-1:0] ingest_err;
+  wire                   late_event;
+  wire                   evt_drop_event;
+  wire                   spec_drop_event;
+  wire                   hop_done_event;
+  wire                   alarm_event;
+  wire                   candidate_event;
+  wire [  NUM_SLOTS-1:0] alarm_slots;
+  wire [NUM_SLOTS*3-1:0] slot_event_state;
+  wire [  NUM_SLOTS-1:0] slot_held;
+  wire [    TABLE_W-1:0] track_table;
+  wire                   busy_ingest;
+  wire                   busy_rfft;
+  wire                   busy_clutter;
+  wire                   busy_track;
+  wire                   busy_bf;
+  wire                   busy_stft;
+  wire                   busy_feat;
+  wire                   busy_event;
+  wire                   pipeline_busy;
+  wire [    NUM_ERR-1:0] err_event;
 
   assign pipeline_busy = busy_ingest | busy_rfft | busy_clutter | busy_track |
                          busy_bf | busy_stft | busy_feat | busy_event;
@@ -107,80 +107,80 @@ module brk_rsp #(
   assign err_event = {spec_drop_event, evt_drop_event, late_event, ingest_err};
 
   // Chirp path hand-offs
-  wire                      rd_valid;
-  wire [2*WIN_W-1:0]        rd_data;
-  wire                      rd_first;
-  wire                      rd_frame;
-  wire                      rd_last;
-  wire                      desc_valid;
-  wire [DESC_W-1:0]         desc_data;
-  wire                      hop_evt_valid;
-  wire                      hop_evt_start;
-  wire [HOP_W-1:0]          hop_evt_hop;
-  wire                      hop_evt_last_gap;
-  wire [HOP_CFG_W-1:0]      hop_evt_cfg;
-  wire                      prof_valid;
-  wire [2*PROF_W-1:0]       prof_data;
-  wire [BIN_W-1:0]          prof_bin;
-  wire                      prof_lane;
-  wire                      prof_frame;
-  wire                      prof_first;
-  wire                      prof_last;
+  wire                       rd_valid;
+  wire [        2*WIN_W-1:0] rd_data;
+  wire                       rd_first;
+  wire                       rd_frame;
+  wire                       rd_last;
+  wire                       desc_valid;
+  wire [         DESC_W-1:0] desc_data;
+  wire                       hop_evt_valid;
+  wire                       hop_evt_start;
+  wire [          HOP_W-1:0] hop_evt_hop;
+  wire                       hop_evt_last_gap;
+  wire [      HOP_CFG_W-1:0] hop_evt_cfg;
+  wire                       prof_valid;
+  wire [       2*PROF_W-1:0] prof_data;
+  wire [          BIN_W-1:0] prof_bin;
+  wire                       prof_lane;
+  wire                       prof_frame;
+  wire                       prof_first;
+  wire                       prof_last;
 
   // Channel vectors and hop power
-  wire                      chirp_done_valid;
-  wire [DESC_W-1:0]         chirp_done_desc;
-  wire                      bf_cv_rd_en;
-  wire [CV_AW-1:0]          bf_cv_rd_addr;
-  wire                      trk_cv_rd_en;
-  wire [CV_AW-1:0]          trk_cv_rd_addr;
-  wire [2*PROF_W-1:0]       cv_rd_data;
-  wire                      hp_rd_en;
-  wire                      hp_rd_bank;
-  wire [BIN_W-1:0]          hp_rd_addr;
-  wire [POWER_W-1:0]        hp_rd_data;
-  wire                      hp_done_valid;
-  wire [HOP_W-1:0]          hp_done_hop;
-  wire                      hp_done_last_gap;
-  wire                      cv_release;
-  wire [CV_TAG_W-1:0]       cv_release_tag;
-  wire [1:0]                hp_bank_busy;
+  wire                       chirp_done_valid;
+  wire [         DESC_W-1:0] chirp_done_desc;
+  wire                       bf_cv_rd_en;
+  wire [          CV_AW-1:0] bf_cv_rd_addr;
+  wire                       trk_cv_rd_en;
+  wire [          CV_AW-1:0] trk_cv_rd_addr;
+  wire [       2*PROF_W-1:0] cv_rd_data;
+  wire                       hp_rd_en;
+  wire                       hp_rd_bank;
+  wire [          BIN_W-1:0] hp_rd_addr;
+  wire [        POWER_W-1:0] hp_rd_data;
+  wire                       hp_done_valid;
+  wire [          HOP_W-1:0] hp_done_hop;
+  wire                       hp_done_last_gap;
+  wire                       cv_release;
+  wire [       CV_TAG_W-1:0] cv_release_tag;
+  wire [                1:0] hp_bank_busy;
 
   // Track table swap and beamformer results
-  wire                      swap_req;
-  wire                      swap_ack;
-  wire                      bf_sample_valid;
-  wire                      bf_sample_last;
-  wire                      bf_sample_gap;
-  wire [CV_TAG_W-1:0]       bf_sample_tag;
-  wire                      bf_hop_valid;
-  wire [HOP_W-1:0]          bf_hop_hop;
-  wire [3:0]                bf_hop_clip;
+  wire                       swap_req;
+  wire                       swap_ack;
+  wire                       bf_sample_valid;
+  wire                       bf_sample_last;
+  wire                       bf_sample_gap;
+  wire [       CV_TAG_W-1:0] bf_sample_tag;
+  wire                       bf_hop_valid;
+  wire [          HOP_W-1:0] bf_hop_hop;
+  wire [                3:0] bf_hop_clip;
   wire [SLOT_INFO_BUS_W-1:0] bf_slot_info;
-  wire                      ring_rd_en;
-  wire [RING_AW-1:0]        ring_rd_addr;
-  wire [2*RING_W:0]         ring_rd_data;
-  wire                      stft_read_done;
+  wire                       ring_rd_en;
+  wire [        RING_AW-1:0] ring_rd_addr;
+  wire [         2*RING_W:0] ring_rd_data;
+  wire                       stft_read_done;
 
   // Columns, features and centroids
-  wire                      col_bin_valid;
-  wire [BIN_POWER_W-1:0]    col_bin_data;
-  wire [STFT_LOG2-1:0]      col_bin_index;
-  wire                      col_done_valid;
-  wire [COL_INFO_W-1:0]     col_info;
-  wire                      col_rd_en;
-  wire [1:0]                col_rd_bank;
-  wire [STFT_LOG2-1:0]      col_rd_addr;
-  wire [BIN_POWER_W-1:0]    col_rd_data;
-  wire                      col_release;
-  wire                      feat_valid;
-  wire [FEAT_W-1:0]         feat_data;
-  wire                      cen_valid;
-  wire [3:0]                cen_slot;
-  wire [GEN_W-1:0]          cen_gen;
-  wire [7:0]                cen_value;
-  wire                      cen_done;
-  wire                      decisions_done;
+  wire                       col_bin_valid;
+  wire [    BIN_POWER_W-1:0] col_bin_data;
+  wire [      STFT_LOG2-1:0] col_bin_index;
+  wire                       col_done_valid;
+  wire [     COL_INFO_W-1:0] col_info;
+  wire                       col_rd_en;
+  wire [                1:0] col_rd_bank;
+  wire [      STFT_LOG2-1:0] col_rd_addr;
+  wire [    BIN_POWER_W-1:0] col_rd_data;
+  wire                       col_release;
+  wire                       feat_valid;
+  wire [         FEAT_W-1:0] feat_data;
+  wire                       cen_valid;
+  wire [                3:0] cen_slot;
+  wire [          GEN_W-1:0] cen_gen;
+  wire [                7:0] cen_value;
+  wire                       cen_done;
+  wire                       decisions_done;
 
   brk_regs #(
       .NUM_TX          (NUM_TX),
