@@ -307,7 +307,7 @@ without error and changes nothing.
      - ``FLOOR``
      - RW
      - yes
-     - 0x6000
+     - 0x7000
      - [15:0] energy floor, an energy code
    * - 0x124
      - ``MOTION``
@@ -325,7 +325,7 @@ without error and changes nothing.
      - ``FALL``
      - RW
      - yes
-     - 0x0271000F
+     - 0x0096000F
      - [6:0] FALL_SWING in bins, [27:16] CAND_TIMEOUT in hops
    * - 0x130
      - ``STILL_HOPS``
@@ -368,16 +368,20 @@ other slots are unmapped.
 The reset values of the clutter, tracker, floor, motion, stillness and fall
 registers form one operating point for the detection target, so you only need
 to set ``TRACK_EN`` and ``CTRL.ENABLE``. They were chosen on the tuning
-scenario set of the top-level verification (``make detect-tune``), run
-through the model with the real hop timing and the stillness time of 3,125
-hops. ``FLOOR`` lies above the energy of noise-only columns, so noise never
-enters the swing history. ``STILL_ENTER`` lies above the energy that the
-breathing of a person lying still leaves after the clutter filter, and
-``MOTION_ON`` below that of walking. ``FALL_SWING`` of 15 bins (1.5 m/s)
-separates most falls from walking, whose lowest 10% envelope seldom passes
--14 bins. ``DEFAULT_SPAN`` of 8 bins and a range gate of 12 bins cover one
-body, so the parts of one body seldom claim slots of their own. Their
-figures are given in the README under Measured results.
+scenario set of the top-level verification (``make detect-tune``), run through
+the model with the real hop timing and the stillness time of 3,125 hops.
+``FLOOR`` equals ``MOTION_ON``, so only columns with the energy of motion
+enter the swing history. In the tuning runs, weaker columns taken while a
+walker entered the edge of a slot's beam had 10% envelopes of down to -22
+bins. ``STILL_ENTER`` lies above the energy that the breathing of a person
+lying still leaves after the clutter filter, and ``MOTION_ON`` below that of
+walking. ``FALL_SWING`` of 15 bins (1.5 m/s) separates most falls from
+walking. ``CAND_TIMEOUT`` of 150 hops (0.48 s) returns a candidate to MOTION
+when its energy stays above ``STILL_ENTER``, because a faller's energy drops
+soon after the recession, while a walker can stay in the held slot's beam for
+longer. ``DEFAULT_SPAN`` of 8 bins and a range gate of 12 bins cover one body,
+so the parts of one body seldom claim slots of their own. Their figures are
+given in the README under Measured results.
 
 Field limits
 ~~~~~~~~~~~~

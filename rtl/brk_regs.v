@@ -121,13 +121,13 @@ module brk_regs #(
       hop_reset[HC_B0_HI_LSB+:8]      = 8'h08;
       hop_reset[HC_B1_LO_LSB+:8]      = 8'hC0;
       hop_reset[HC_B1_HI_LSB+:8]      = 8'hF0;
-      hop_reset[HC_FLOOR_LSB+:16]     = 16'h6000;
+      hop_reset[HC_FLOOR_LSB+:16]     = 16'h7000;
       hop_reset[HC_MOT_ON_LSB+:16]    = 16'h7000;
       hop_reset[HC_MOT_OFF_LSB+:16]   = 16'h6E00;
       hop_reset[HC_STILL_IN_LSB+:16]  = 16'h6C00;
       hop_reset[HC_STILL_OUT_LSB+:16] = 16'h7000;
       hop_reset[HC_SWING_LSB+:7]      = 7'd15;
-      hop_reset[HC_CAND_TO_LSB+:12]   = 12'd625;
+      hop_reset[HC_CAND_TO_LSB+:12]   = 12'd150;
       hop_reset[HC_STILL_N_LSB+:12]   = 12'd3125;
       hop_reset[HC_GAP_LIM_LSB+:8]    = 8'd16;
       hop_reset[HC_MIN_RANGE_LSB+:8]  = DETECT_MIN_RANGE_RESET;

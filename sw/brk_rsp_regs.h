@@ -64,10 +64,10 @@
 #define BRK_CFAR_RESET              0x00006082u
 #define BRK_GATE_RESET              0x0000010Cu
 #define BRK_BAND_RESET              0xF0C008F8u
-#define BRK_FLOOR_RESET             0x00006000u
+#define BRK_FLOOR_RESET             0x00007000u
 #define BRK_MOTION_RESET            0x6E007000u
 #define BRK_STILL_RESET             0x70006C00u
-#define BRK_FALL_RESET              0x0271000Fu
+#define BRK_FALL_RESET              0x0096000Fu
 #define BRK_STILL_HOPS_RESET        3125u
 #define BRK_GAP_LIMIT_RESET         16u
 #define BRK_DETECT_RESET            0x00004304u
