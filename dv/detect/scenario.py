@@ -18,10 +18,10 @@ from bf import Beamformer  # noqa: E402
 from clutter import Clutter  # noqa: E402
 from common import Build, steering  # noqa: E402
 from ingest import ingest  # noqa: E402
-from model import Run, SlotState  # noqa: E402
+from hop_units import Holder, clutter_hop, swap_table  # noqa: E402
+from model import SlotState  # noqa: E402
 from regs import ShadowSet  # noqa: E402
 from rfft import range_profiles  # noqa: E402
-from track import TrackSlot  # noqa: E402
 
 from frontend import (ADC_MAX, ADC_MIN, LIGHT_SPEED, SAMPLE_RATE,  # noqa: E402
                       SENSOR_HEIGHT, SWEEP_HZ, WAVELENGTH, FrontEnd, angle_bin, range_bin)
@@ -134,15 +134,6 @@ def synthesize(front, scene, first_ramp, count, num_tx, leak):
     return np.clip(codes, ADC_MIN, ADC_MAX).transpose(0, 2, 1)
 
 
-class Holder:
-    """The parts of a model run that its table methods read."""
-
-    def __init__(self, build):
-        self.tracker = [TrackSlot() for _ in range(build.slots)]
-        self.model = self
-        self.generations = [0] * build.slots
-
-
 def near_body(entry, body, t, channels, other_bodies):
     """Whether a live slot sits on an occupant rather than on another one."""
     def reach(candidate):
@@ -205,27 +196,11 @@ def run(scenario, writes, progress=None, stop_early=True):
             chunk_re, chunk_im = range_profiles(ingest(codes, build.n))
         base = (h % CHUNK_HOPS) * build.ramps_per_hop
 
-        # Clutter filter and hop power
-        y_re = np.zeros((16, build.channels, build.bins), dtype=np.int64)
-        y_im = np.zeros_like(y_re)
-        power = np.zeros(build.bins, dtype=np.int64)
-        for index in range(build.ramps_per_hop):
-            tx = index % build.num_tx
-            out_re, out_im = clutter.chirp(tx, chunk_re[base + index], chunk_im[base + index],
-                                           shadow.clutter_shift)
-            y_re[index // build.num_tx, 4 * tx:4 * tx + 4] = out_re
-            y_im[index // build.num_tx, 4 * tx:4 * tx + 4] = out_im
-            power += (out_re * out_re + out_im * out_im).sum(axis=0)
-
-        # Swap the track table
-        if table is None:
-            table = Run._initial_table(holder, params)
-        else:
-            new_table = Run._next_table(holder, table, params)
-            for i in range(build.slots):
-                if new_table[i].generation != table[i].generation:
-                    state[i].clear()
-            table = new_table
+        # Clutter filter and hop power, then the table swap
+        rows = slice(base, base + build.ramps_per_hop)
+        y_re, y_im, power = clutter_hop(clutter, build, chunk_re[rows], chunk_im[rows],
+                                        shadow.clutter_shift)
+        table, _ = swap_table(holder, table, state, params)
 
         # Beamform live slots only: a slot that turns live starts a new generation with an
         # empty ring, so the samples of a slot that is not live are never read

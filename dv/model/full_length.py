@@ -20,10 +20,11 @@ from bf import Beamformer  # noqa: E402
 from clutter import Clutter  # noqa: E402
 from common import Build, steering  # noqa: E402
 from ingest import ingest  # noqa: E402
-from model import Run, SlotState  # noqa: E402
+from hop_units import Holder, clutter_hop, swap_table  # noqa: E402
+from model import SlotState  # noqa: E402
 from regs import ShadowSet  # noqa: E402
 from rfft import range_profiles  # noqa: E402
-from track import TrackSlot, track_hop  # noqa: E402
+from track import track_hop  # noqa: E402
 
 from frontend import (ADC_MAX, ADC_MIN, LIGHT_SPEED, SAMPLE_RATE,  # noqa: E402
                       SENSOR_HEIGHT, SLOW_TIME_PERIOD, SWEEP_HZ, WAVELENGTH, FrontEnd)
@@ -104,15 +105,6 @@ class FastFrontEnd(FrontEnd):
         return np.clip(codes, ADC_MIN, ADC_MAX)
 
 
-class Holder:
-    """The parts of a model run that its table methods read."""
-
-    def __init__(self, build):
-        self.tracker = [TrackSlot() for _ in range(build.slots)]
-        self.model = self
-        self.generations = [0] * build.slots
-
-
 def run_scenario(build_name, name, spec, hop_limit, seed):
     build = Build(build_name)
     shadow = ShadowSet(build)
@@ -150,29 +142,15 @@ def run_scenario(build_name, name, spec, hop_limit, seed):
             codes.append(front.synthesize(ramp % build.num_tx, points,
                                           scene.velocities(t, points), leak).T)
         x_re, x_im = range_profiles(ingest(np.stack(codes), build.n))
-        y_re = np.zeros((16, build.channels, build.bins), dtype=np.int64)
-        y_im = np.zeros_like(y_re)
-        power = np.zeros(build.bins, dtype=np.int64)
-        for index, ramp in enumerate(ramps):
-            tx = ramp % build.num_tx
-            out_re, out_im = clutter.chirp(tx, x_re[index], x_im[index], shadow.clutter_shift)
-            y_re[index // build.num_tx, 4 * tx:4 * tx + 4] = out_re
-            y_im[index // build.num_tx, 4 * tx:4 * tx + 4] = out_im
-            power += (out_re * out_re + out_im * out_im).sum(axis=0)
+        y_re, y_im, power = clutter_hop(clutter, build, x_re, x_im, shadow.clutter_shift)
 
         # Swap the track table
-        if table is None:
-            table = Run._initial_table(holder, params)
-        else:
-            new_table = Run._next_table(holder, table, params)
-            for i in range(build.slots):
-                if new_table[i].generation != table[i].generation:
-                    state[i].clear()
-                    if new_table[i].live:
-                        births += 1
-                    elif table[i].live:
-                        deaths += 1
-            table = new_table
+        table, changed = swap_table(holder, table, state, params)
+        for old, new in changed:
+            if new.live:
+                births += 1
+            elif old.live:
+                deaths += 1
 
         # Beamform, then one column, feature set and decision per slot
         for i, entry in enumerate(table):
