@@ -28,10 +28,10 @@ def enables_only(build_name):
 
 
 def work(job):
-    spec, overrides, stop_early, out = job
+    spec, overrides, stop_early, cut, out = job
     try:
         writes = enables_only(spec["build"]) + [tuple(w) for w in overrides]
-        result = runner.run(spec, writes, stop_early=stop_early)
+        result = runner.run(spec, writes, stop_early=stop_early, cut=cut)
         result.update(name=spec["name"], error=None)
     except Exception:
         result = dict(name=spec["name"], error=traceback.format_exc())
@@ -60,6 +60,10 @@ def main():
     parser.add_argument("--only", default="*", help="run only scenarios matching this pattern")
     parser.add_argument("--whole", action="store_true",
                         help="run every scenario to its end instead of stopping once decided")
+    parser.add_argument("--cut", type=float,
+                        help="end each scenario this many seconds after its last activity and "
+                             "count a slot still in STILL_CHECK as alarmed if its stillness "
+                             "can still complete")
     parser.add_argument("--out", type=Path, default=Path("build/detect"))
     parser.add_argument("--report", action="store_true",
                         help="report the results already written instead of running")
@@ -78,9 +82,12 @@ def main():
     results_dir.mkdir(parents=True, exist_ok=True)
     print(f"detect: {args.set} set, {len(scenarios)} scenarios on {args.jobs} processes, "
           f"register writes after the enables: {overrides or 'none'}", flush=True)
+    if args.cut is not None:
+        print(f"detect: each run cut {args.cut} s after its last activity, alarms of slots "
+              f"still in STILL_CHECK projected", flush=True)
 
     # Run the scenarios side by side, one of each class and build in turn
-    jobs = [(s, overrides, not args.whole, results_dir)
+    jobs = [(s, overrides, not args.whole, args.cut, results_dir)
             for s in sorted(scenarios, key=lambda s: (s["name"][-2:], s["build"], s["class"]))]
     by_name = {s["name"]: s for s in scenarios}
     results = {}
@@ -108,6 +115,8 @@ def main():
                 "no alarm"
             if false_alarms:
                 outcome += f", {false_alarms} FALSE ALARM(S)"
+            if result.get("projected"):
+                outcome += f", {result['projected']} alarm(s) projected"
             hops = result["stopped"] + 1 if result["stopped"] is not None else result["hops"]
             outcome += f" ({hops} of {result['hops']} hops, {result['seconds']:.0f} s)"
         print(f"detect: [{len(results)}/{len(jobs)}] {spec['name']}: {outcome}", flush=True)

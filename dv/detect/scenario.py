@@ -155,11 +155,13 @@ def register_set(build, writes):
     return shadow
 
 
-def run(scenario, writes, progress=None, stop_early=True):
+def run(scenario, writes, progress=None, stop_early=True, cut=None):
     """Run a scenario hop by hop. writes: (register, value) pairs applied before the run.
 
     With stop_early the run ends once its outcome is fixed: at the subject's alarm, or when no
-    slot is in CANDIDATE or STILL_CHECK and too few hops remain for another alarm.
+    slot is in CANDIDATE or STILL_CHECK and too few hops remain for another alarm. With cut the
+    run ends that many seconds after the last activity, and a slot still in STILL_CHECK is
+    taken to alarm if its stillness count can still complete within the whole scenario.
     """
     started = time.time()
     build = Build(scenario["build"])
@@ -167,7 +169,10 @@ def run(scenario, writes, progress=None, stop_early=True):
     params = shadow.per_hop()
     check_fast_cfar(params, trials=20)
     track.cfar_peaks = fast_cfar
-    hops = int(round(scenario["seconds"] / HOP_SECONDS))
+    whole_hops = hops = int(round(scenario["seconds"] / HOP_SECONDS))
+    if cut is not None:
+        hops = min(hops, int(round((scenario["activity_end"] + cut) / HOP_SECONDS)))
+        stop_early = False
     seed = scenario["seed"]
 
     # Plant and model units
@@ -264,8 +269,23 @@ def run(scenario, writes, progress=None, stop_early=True):
                 stopped = h
                 break
 
+    # Alarms that a cut run would raise if the stillness goes on
+    projected = 0
+    if cut is not None:
+        others = [b for k, b in enumerate(scene.bodies) if k != subject]
+        for i, entry in enumerate(table):
+            remaining = params["still_hops"] - state[i].count
+            if state[i].state != event.STILL_CHECK or hops - 1 + remaining >= whole_hops:
+                continue
+            on_subject = subject is not None and any(
+                near_body(entry, scene.bodies[subject], (hop + 1) * HOP_SECONDS, build.channels,
+                          others) for hop in (candidate_hop[i], hops - 1))
+            alarms.append((hops - 1 + remaining, i, int(on_subject)))
+            projected += 1
+
     track.cfar_peaks = MODEL_CFAR
     return dict(hops=hops, stopped=stopped, alarms=alarms, trace=trace, records=records,
+                projected=projected,
                 seconds=round(time.time() - started, 1))
 
 

@@ -19,14 +19,17 @@ STEPS = {
     "motion_on": [0x6800, 0x6C00, 0x7000, 0x7400],
     "still_enter": [0x6400, 0x6800, 0x6C00, 0x7000],
     "fall_swing": [8, 10, 12, 15, 18, 22],
+    "cand_timeout": [60, 100, 150, 300, 625],
 }
 
 
-def replay(spec, records, p):
+def replay(spec, records, p, hops=None):
     """Alarms of the recorded valid columns under other event thresholds.
 
-    The tracker's held input and the returned centroid are not replayed, so the result is an
-    estimate that a full run has to confirm.
+    A slot still in STILL_CHECK after the last record is taken to alarm if its stillness count
+    can complete within hops, the length of the whole scenario, because a run that stopped
+    early records nothing after it stopped. The tracker's held input and the returned centroid
+    are not replayed, so the result is an estimate that a full run has to confirm.
     """
     slots = {}
     alarms = []
@@ -36,6 +39,7 @@ def replay(spec, records, p):
         if s is None or s["generation"] != generation:
             s = slots[slot] = dict(generation=generation, history=[0] * 16,
                                    state=event.MONITOR, timer=0, count=0, candidate=record)
+        s["last"] = record
         entry = envelope if total >= p["floor"] else 0
         s["history"] = [entry] + s["history"][:15]
         before = s["state"]
@@ -45,6 +49,12 @@ def replay(spec, records, p):
             s["candidate"] = record
         if s["state"] == event.ALARM and before != event.ALARM:
             alarms.append((s["candidate"], record))
+
+    # Stillness that a stopped run did not reach the end of
+    for s in slots.values():
+        if (hops is not None and s["state"] == event.STILL_CHECK
+                and s["last"][0] + p["still_hops"] - s["count"] < hops):
+            alarms.append((s["candidate"], s["last"]))
     return alarms
 
 
@@ -81,7 +91,8 @@ def main():
             print(f"sweep: {spec['name']} crashed in the run, left out")
             continue
         channels = 4 if spec["build"] == "small" else 8
-        loaded.append((spec, result["records"], Scene(spec["scene"], None), channels))
+        hops = int(round(spec["seconds"] / HOP_SECONDS))
+        loaded.append((spec, result["records"], Scene(spec["scene"], None), channels, hops))
     print(f"sweep: {len(loaded)} scenarios loaded", flush=True)
 
     for build in ("small", "large"):
@@ -95,10 +106,10 @@ def main():
                 if field == "still_enter":
                     p["still_exit"] = value + 0x400
                 falls = alarmed = false_alarms = non_falls = 0
-                for spec, records, scene, channels in loaded:
+                for spec, records, scene, channels, hops in loaded:
                     if spec["build"] != build:
                         continue
-                    hit, wrong = judge(spec, replay(spec, records, p), scene, channels)
+                    hit, wrong = judge(spec, replay(spec, records, p, hops), scene, channels)
                     falls += spec["fall"]
                     alarmed += bool(hit)
                     non_falls += not spec["fall"]
