@@ -887,16 +887,16 @@ the build folder and never to ``rtl/``.
 Full-length runs
 ~~~~~~~~~~~~~~~~
 
-The RTL tests squeeze a fall into a few hops and use a stillness timer of
-two hops. ``dv/model/full_length.py`` runs forward and sideways falls and a
-crossing of two walkers at their real length through the model only, with
-the real ``STILL_HOPS`` of 3,125 and ``CAND_TIMEOUT`` of 625 and the
-thresholds set for the plant, ``MAX_DET`` at 8 and ``DETECT`` at its reset
-value. A fall is a second of walking, a one-second fall and ten seconds lying
-still (about 3,900 hops), and the crossing lasts 3 s. The script follows the
-model's hop loop with its own units, with ideal timing and no gaps, and
-synthesizes each hop's ramps in one array step. It prints, for each build
-and scenario, whether an alarm was raised and when.
+The RTL tests squeeze a fall into a few hops and use a stillness timer of two
+hops. ``dv/model/full_length.py`` runs forward and sideways falls and a
+crossing of two walkers at their real length through the model only, with the
+real ``STILL_HOPS`` of 3,125, its own ``CAND_TIMEOUT`` of 625 and ``FLOOR`` of
+0x6000 and the thresholds set for the plant, ``MAX_DET`` at 8 and ``DETECT``
+at its reset value. A fall is a second of walking, a one-second fall and ten
+seconds lying still (about 3,900 hops), and the crossing lasts 3 s. The script
+follows the model's hop loop with its own units, with ideal timing and no
+gaps, and synthesizes each hop's ramps in one array step. It prints, for each
+build and scenario, whether an alarm was raised and when.
 
 The crossing is a pass or fail check, on the same placement of the bodies as
 the crossing check of the RTL cases. Each walker's first slot generations

@@ -38,6 +38,7 @@ HOP_SECONDS = 16 * 200e-6
 REGISTERS = [
     ("TRACK", {"track_en": 1, "max_det": 8, "birth": 3, "death": 8, "default_span": 8}),
     ("CLUTTER", 5),
+    ("FLOOR", 0x6000),
     ("MOTION", {"on": 0x7000, "off": 0x6E00}),
     ("STILL", {"enter": 0x6C00, "exit": 0x7000}),
     ("FALL", {"swing": 15, "timeout": 625}),
