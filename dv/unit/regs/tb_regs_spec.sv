@@ -165,10 +165,10 @@ module tb_regs_spec #(
     add("CFAR", 'h114, READ_WRITE, 32'h0000_6082);
     add("GATE", 'h118, READ_WRITE, 32'h0000_010C);
     add("BAND", 'h11C, READ_WRITE, 32'hF0C0_08F8);
-    add("FLOOR", 'h120, READ_WRITE, 32'h0000_6000);
+    add("FLOOR", 'h120, READ_WRITE, 32'h0000_7000);
     add("MOTION", 'h124, READ_WRITE, 32'h6E00_7000);
     add("STILL", 'h128, READ_WRITE, 32'h7000_6C00);
-    add("FALL", 'h12C, READ_WRITE, 32'h0271_000F);
+    add("FALL", 'h12C, READ_WRITE, 32'h0096_000F);
     add("STILL_HOPS", 'h130, READ_WRITE, 3125);
     add("GAP_LIMIT", 'h134, READ_WRITE, 16);
     add("DETECT", 'h138, READ_WRITE, 32'h0000_4304);
