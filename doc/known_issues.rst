@@ -63,22 +63,47 @@ other kind is not excused.
        error, so a case with a flatter cumulative power could miss.
    * - False alarms per 50 non-fall activities on the evaluation set
      - Missed target
-     - ``make detect`` gave 3.3 in the small build and 23.8 in the large
-       build against at most 1, while 44 of 44 falls were alarmed (all
-       146 scenarios). Most false alarms start as a candidate on a
-       walker, or on one of several slots on one body in the large build,
-       whose swing reaches ``FALL_SWING``. The held slot then counts the
-       stillness of the place the walker left or of the person at rest. One
-       attempt has been made. The reset values were frozen from a tuning run
-       on the tracker before its present detection rules, and the second
-       tuning run on the present rules was not completed.
+     - Two attempts have been made, each with reset values chosen on the
+       tuning set and one ``make detect`` run of the evaluation set. The
+       first gave 3.3 false alarms per 50 in the small build and 23.8 in the
+       large build, with 44 of 44 falls alarmed. The second, with ``FLOOR``
+       at ``MOTION_ON`` and ``CAND_TIMEOUT`` at 150 hops, gave 1.7 (2 in 60)
+       and 10.7 (9 in 42) against at most 1, with 26 of 26 and 17 of 18 falls
+       alarmed. Its false alarms came from a lie on bed in the small build
+       and from a walk, a lie on bed, a bend and a slow slump in the large
+       build, and their traces have not been analysed. The false alarms of
+       the tuning runs started as a candidate on a walker whose swing reached
+       ``FALL_SWING``, and the held slot then counted the stillness of the
+       place the walker left (the weaknesses below).
    * - Stillness of an empty place
      - Weakness
      - STILL_CHECK counts every hop whose energy is below ``STILL_ENTER``,
        and noise alone is below it. A slot that becomes a candidate while a
        walker passes is held in place, so when the walker leaves it counts
        stillness and raises an alarm after ``STILL_HOPS``. The tuning runs
-       showed this on fast walks in the large build.
+       showed this on fast walks in the large build. A lower energy bound
+       would not help, because after the clutter filter a person lying still
+       leaves the energy of an empty place (codes near 0x5700 for both in the
+       tuning runs).
+   * - Candidate again after its timeout
+     - Weakness
+     - A candidate that reaches ``CAND_TIMEOUT`` returns to MOTION, but its
+       swing history still holds the recession, so it becomes a candidate
+       again on the next hop and is held again. The timeout therefore frees a
+       walker's held slot for one hop only. In the confirmation run of the
+       tuning set at the reset values (``doc/verification.rst``, Detection
+       figures), every timeout in ``tune-large-walk-01`` (a walk at 0.99 m/s)
+       went back to CANDIDATE at once, and that scenario gave four false
+       alarms. The event rules have no way to clear the history or to hold
+       off a new candidate for 16 columns.
+   * - Swing of fast walks and of distant falls in the large build
+     - Weakness
+     - On strong columns a walk at about 1 m/s reached swings of 17 to 27
+       bins in the large-build tuning runs, as large as those of falls (15 to
+       21 bins), probably because far from the sensor walking moves along
+       the line of sight and falling mostly across it. A fall at 6.3 m
+       (``tune-large-fall-beside-walker-02``) never passed 14 bins and was
+       missed. No single ``FALL_SWING`` separates the two.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The

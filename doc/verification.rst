@@ -1007,16 +1007,30 @@ counted per 50 non-fall scenarios. A scenario that crashes fails the run.
 The report prints each miss and false alarm with its scenario, seed and the
 state trace of every slot that was live, and the figures per build and class.
 
-The reset values were chosen in two runs of the tuning set. The first ran on
-the tracker before its smallest-of CFAR, peak width, second angle and gated
-births, and gave the energy levels of noise, breathing, walking and falls and
-the swing of each class. The second ran on the current tracker with the
-chosen values and was stopped after two scenarios, because the shared machine
-ran about five times slower than in the first run. ``dv/detect/sweep.py``
-replays the event rules on the features that a tuning run records, one
-threshold at a time. It does not replay the tracker, so its figures only
-guide the next full run. The evaluation set was then run once with the
-frozen values.
+The reset values have been chosen twice, each time on the tuning set only, and
+the evaluation set was run once after each choice. The first attempt took its
+values from a tuning run on the tracker before its smallest-of CFAR, peak
+width, second angle and gated births, which gave the energy levels of noise,
+breathing, walking and falls and the swing of each class.
+
+The second attempt started from a full tuning run (``make detect-tune``) on
+the present tracker at the first attempt's values. It alarmed 11 of 11 falls
+with no false alarm in the small build, and 8 of 9 falls with 9 false alarms
+in 18 non-fall activities in the large build. ``dv/detect/sweep.py`` replays
+the event rules on the features that a tuning run records, and takes a slot
+still in STILL_CHECK where a run stopped early to alarm if its stillness can
+still complete. It does not replay the tracker, so its figures only guide a
+full run. From the traces and the replay, ``FLOOR`` was raised to
+``MOTION_ON`` and ``CAND_TIMEOUT`` cut from 625 to 150 hops (the reasons are
+under Registers in ``doc/interface.rst``). A run of the whole tuning set at
+these values gave 11 of 11 falls and no false alarm in the small build, and 8
+of 9 falls and 4 false alarms in the large build, all four in one fast walk.
+That run ended each scenario 2.5 s after its last activity and counted a slot
+still in STILL_CHECK as alarmed if its stillness could still complete
+(``dv/detect/run_detect.py tune --cut 2.5`` now does the same), and it ran on
+the model before its present envelope rule. A ``CAND_TIMEOUT`` of 100 hops
+removed two more false alarms in the replay, but the slots that alarmed on
+falls took up to 107 hops from CANDIDATE to STILL_CHECK, so 150 was kept.
 
 Five top-level tests run scenarios of the evaluation set on the RTL,
 bit-exact against the model (``dv/detect/make_top_cases.py`` writes their
@@ -1054,9 +1068,10 @@ minutes 50 seconds on the shared machine.
 Figures
 ^^^^^^^
 
-``make detect`` with three processes (90 minutes on the shared machine) gave
-the figures below over all 146 scenarios. Every register but ``TRACK_EN`` was
-at reset. False alarms are counted as alarms, so one scenario can add several.
+``make detect`` with five processes (66 minutes on the shared machine) gave
+the figures below over all 146 scenarios for the second attempt. Every
+register but ``TRACK_EN`` was at reset. False alarms are counted as alarms, so
+one scenario can add several.
 
 .. list-table::
    :header-rows: 1
@@ -1069,33 +1084,38 @@ at reset. False alarms are counted as alarms, so one scenario can add several.
      - 6 of 6 alarmed, 0 false alarms
    * - Fall sideways
      - 9 of 9 alarmed, 0 false alarms
-     - 6 of 6 alarmed, 0 false alarms
+     - 5 of 6 alarmed, 0 false alarms
    * - Fall beside walker
      - 8 of 8 alarmed, 0 false alarms
-     - 6 of 6 alarmed, 3 false alarms
+     - 6 of 6 alarmed, 0 false alarms
    * - Walk
      - 10 runs, 0 false alarms
-     - 7 runs, 4 false alarms
+     - 7 runs, 2 false alarms
    * - Sit down
      - 10 runs, 0 false alarms
-     - 7 runs, 1 false alarm
+     - 7 runs, 0 false alarms
    * - Lie on bed
      - 10 runs, 2 false alarms
      - 7 runs, 4 false alarms
    * - Bend to floor
-     - 10 runs, 1 false alarm
-     - 7 runs, 0 false alarms
+     - 10 runs, 0 false alarms
+     - 7 runs, 1 false alarm
    * - Slow slump
      - 10 runs, 0 false alarms
-     - 7 runs, 5 false alarms
+     - 7 runs, 2 false alarms
    * - Crossing
-     - 10 runs, 1 false alarm
-     - 7 runs, 3 false alarms
+     - 10 runs, 0 false alarms
+     - 7 runs, 0 false alarms
 
-In the small build 26 of 26 falls were alarmed, with 4 false alarms in 60
-non-fall activities (3.3 per 50). In the large build 18 of 18 falls were
-alarmed, with 20 false alarms in 42 non-fall activities (23.8 per 50). The
-false-alarm target is missed in both builds (``doc/known_issues.rst``).
+In the small build 26 of 26 falls were alarmed, with 2 false alarms in 60
+non-fall activities (1.67 per 50), both in ``eval-small-lie-on-bed-06``. In
+the large build 17 of 18 falls were alarmed (``eval-large-fall-sideways-01``
+was missed), with 9 false alarms in 42 non-fall activities (10.7 per 50) from
+``eval-large-walk-03`` (2), ``eval-large-lie-on-bed-02`` (4),
+``eval-large-bend-to-floor-04`` (1) and ``eval-large-slow-slump-02`` (2). The
+first attempt had alarmed every fall, 26 of 26 and 18 of 18, with 3.3 false
+alarms per 50 in the small build and 23.8 in the large build. The false-alarm
+target is still missed in both builds (``doc/known_issues.rst``).
 
 
 Registers, reset and run control

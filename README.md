@@ -56,13 +56,13 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | `brk_regs` passes, the other units not run | every unit | `make pnr` |
 | RTL line and branch coverage | 99.8% and 99.3% | 97.4% and 96.9% | 90% | `make coverage` (three overrun and spacing cases left out) |
-| Falls alarmed, evaluation set (see below) | 26 of 26 | 18 of 18 | at least 90% | `make detect` |
-| False alarms per 50 non-fall activities, evaluation set (see below) | 3.3 (4 in 60) | 23.8 (20 in 42) | at most 1 | `make detect` |
+| Falls alarmed, evaluation set (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
+| False alarms per 50 non-fall activities, evaluation set (see below) | 1.7 (2 in 60) | 10.7 (9 in 42) | at most 1 | `make detect` |
 
 Timing details are in `doc/timing.rst`. The detection figures come from all
-146 scenarios of the evaluation set, with every register but `TRACK_EN` at
-reset (`doc/verification.rst`, Detection figures). The false-alarm target is missed
-in both builds. The layout results of each unit are in `doc/layout.rst`.
+146 scenarios of the evaluation set, run once after the second choice of reset
+values, with every register but `TRACK_EN` at reset (`doc/verification.rst`,
+Detection figures). The false-alarm target is missed in both builds. The layout results of each unit are in `doc/layout.rst`.
 `doc/known_issues.rst` lists the misses, the units not yet laid out and every
 other open item.
 
