@@ -27,8 +27,8 @@ Two slack figures are given:
 * The worst setup slack is the timing of the netlist as written, with ideal
   clocks.
 
-Synthesis does not time hold. Hold is timed after placement (``make pnr``),
-which is not yet run, so no hold figure is given here.
+Synthesis does not time hold. Hold is repaired and timed in each unit's
+layout (``make pnr``, ``doc/layout.rst``).
 
 Results
 -------
@@ -40,23 +40,23 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 198,606
-     - 238,191
+     - 198,063
+     - 245,513
    * - Registers
-     - 50,591
-     - 59,546
+     - 50,668
+     - 59,623
    * - Area in um^2, macros included
-     - 39,547
-     - 62,216
+     - 39,514
+     - 63,057
    * - Macros
      - 31 (2 x 256x64 RAM, 28 x 128x64 and 1 x 64x64 register files)
      - 89 (4 x 256x64 RAM, 84 x 128x64 and 1 x 64x64 register files)
    * - Shortest period by the layout estimate
-     - 1,087 ps
-     - 1,168 ps
+     - 1,069 ps
+     - 1,095 ps
    * - Worst setup slack at 1,666 ps
-     - +289 ps
-     - +249 ps
+     - +202 ps
+     - +282 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
@@ -68,15 +68,14 @@ one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
 Worst paths
 -----------
 
-In the small build the worst paths start at the port budgets:
-``adc_tx_index`` through the hop-end capture into the active per-hop and
-per-chirp settings of ``brk_regs`` (+289 ps and more).
-
-In the large build the worst path runs from the clutter output register into
-the power magnitude of ``brk_clutter_power`` (+249 ps), followed by the same
-``adc_tx_index`` paths into ``brk_regs`` (+270 ps). The address pins of the 32
-background macros, each bit one unbuffered net from a register of its own,
-are no longer among the ten worst endpoints.
+In both builds the worst paths start at the APB port budgets. A write of 0 to
+``CTRL.ENABLE`` in the start cycle cancels the run start, so the address and
+write decode of ``brk_regs`` gates ``run_start`` in the same cycle, and
+``run_start`` loads the per-hop settings and the start state of every unit.
+In the small build the worst endpoints are the timeline age of ``brk_ingest``
+and the band and floor settings of ``brk_feat`` (+202 ps and more), in the
+large build the phase and settings registers of ``brk_track`` (+282 ps and
+more).
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
@@ -91,14 +90,9 @@ Registers by unit
 
 Each unit was synthesized apart with ``make synth-units BUILD=small`` and
 ``make synth-units BUILD=large``, which run ``make synth-unit`` for every unit
-and print the table below (``build/synth/units-<build>.txt``). A unit built
-apart is not optimized across its ports, so the sums are a little above the
-figures of the whole build. The ``brk_bf`` and ``brk_stft`` rows were
-measured again with ``make synth-unit UNIT=brk_bf`` and ``make synth-unit
-UNIT=brk_stft`` in both builds after the hop maxima were taken out of the slot
-information, and the ``brk_track`` row with ``make synth-unit UNIT=brk_track``
-in both builds after the tracker took its present detection rules. The sums
-include all three.
+and print the table below (``build/synth/units-<build>.txt``). All rows come
+from one run on the present RTL. A unit built apart is not optimized across
+its ports, so the sums are a little above the figures of the whole build.
 
 .. list-table::
    :header-rows: 1
@@ -109,15 +103,15 @@ include all three.
      - Registers, large
      - Cells, large
    * - ``brk_regs``
-     - 785
-     - 3,945
-     - 981
-     - 4,962
+     - 816
+     - 4,330
+     - 1,012
+     - 5,358
    * - ``brk_ingest``
-     - 1,764
-     - 9,712
-     - 1,991
-     - 10,762
+     - 1,801
+     - 9,776
+     - 2,035
+     - 10,932
    * - ``brk_rfft``
      - 8,513
      - 46,061
@@ -144,20 +138,20 @@ include all three.
      - 10,274
      - 50,193
    * - ``brk_feat``
-     - 3,181
-     - 14,470
-     - 3,920
-     - 17,914
+     - 3,260
+     - 15,171
+     - 3,999
+     - 18,489
    * - ``brk_event``
      - 1,951
-     - 5,968
+     - 6,031
      - 4,057
-     - 14,436
+     - 14,150
    * - Sum
-     - 50,762
-     - 237,520
-     - 59,743
-     - 283,930
+     - 50,909
+     - 238,733
+     - 59,897
+     - 284,785
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and
