@@ -6,3 +6,7 @@
 PNR_SPLIT_brk_track = brk_track_angle brk_track_cfar
 PNR_SPLIT_brk_rfft  = brk_fft_sdf
 PNR_SPLIT_brk_stft  = brk_fft_sdf
+
+# The angle piece of the large build is itself past 40,000 cells, so its two
+# exact squares are laid out apart
+PNR_SPLIT_brk_track_angle = brk_track_square

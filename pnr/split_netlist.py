@@ -19,6 +19,7 @@ BUFFER = ("BUFx2_ASAP7_75t_R", "A", "Y")
 TIE_HIGH = ("TIEHIx1_ASAP7_75t_R", "H")
 TIE_LOW = ("TIELOx1_ASAP7_75t_R", "L")
 SHARED_INPUTS = ("clk", "rst_n")
+CLOCK = "clk"
 
 
 def parse_modules(text):
@@ -115,11 +116,12 @@ def main():
         child = modules[module]
         wrapper_pins = []
         for pin, expression in re.findall(r"\.(\S+?)\((.*?)\)(?:,\n|$)", connections, re.S):
-            if pin in SHARED_INPUTS:
-                if expression.strip() != pin:
-                    raise SystemExit(f"split: {instance}.{pin} is not the unit's own {pin}")
+            # A reset that synthesis buffered reaches the piece through a port of the rest
+            if pin in SHARED_INPUTS and expression.strip() == pin:
                 wrapper_pins.append(f".{pin}({pin})")
                 continue
+            if pin == CLOCK:
+                raise SystemExit(f"split: {instance}.{pin} is not the unit's own {pin}")
             if not expression.strip():
                 continue
             direction = child["directions"][pin]
