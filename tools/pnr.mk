@@ -3,7 +3,8 @@
 # make pnr-unit UNIT=brk_regs BUILD=small synthesizes one unit, lays it out,
 # whole or in the pieces that pnr/pieces.mk lists, and proves the routed
 # netlist equal to the RTL. PNR_REDO=PIECE lays out only that piece again and
-# takes the others from their last layout.
+# takes the others from their last layout. A piece with a split of its own in
+# pnr/pieces.mk is split once more along its listed submodules.
 
 include pnr/pieces.mk
 
@@ -14,15 +15,21 @@ PNR_ROOT    = $(abspath $(BUILD_DIR))/pnr
 PNR_SDC     = $(abspath syn/constraints.sdc)
 PNR_CONFIG  = $(abspath pnr/config.mk)
 PNR_SPLIT   = $(PNR_SPLIT_$(UNIT))
+PNR_NESTED  = $(foreach piece,$(PNR_SPLIT),$(if $(PNR_SPLIT_$(piece)),$(piece)))
+PNR_KEEP    = $(PNR_SPLIT) $(foreach piece,$(PNR_NESTED),$(PNR_SPLIT_$(piece)))
 PNR_SYNTH   = $(abspath $(BUILD_DIR))/synth/$(BUILD)-$(UNIT)
-PNR_PIECES  = $(if $(PNR_SPLIT),$(UNIT)_rest $(PNR_SPLIT),$(UNIT))
+PNR_PIECES  = $(call pnr_pieces,$(UNIT))
 PNR_REDO   ?= $(PNR_PIECES)
 PNR_EQUIV   = $(PNR_ROOT)/equiv/$(BUILD)-$(UNIT)
 pnr_folder  = $(BUILD)-$(UNIT)$(if $(PNR_SPLIT),-$(1))
 
+# Pieces of a unit, a split piece giving its rest and its own pieces
+pnr_pieces = $(if $(PNR_SPLIT_$(1)),$(1)_rest $(foreach part,$(PNR_SPLIT_$(1)),\
+               $(if $(PNR_SPLIT_$(part)),$(part)_rest $(PNR_SPLIT_$(part)),$(part))),$(1))
+
 # Layout folders of every unit, BUILD-UNIT or BUILD-UNIT-PIECE
 pnr_layouts = $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(if $(PNR_SPLIT_$(unit)),\
-                $(foreach piece,$(unit)_rest $(PNR_SPLIT_$(unit)),$(build)-$(unit)-$(piece)),$(build)-$(unit))))
+                $(foreach piece,$(call pnr_pieces,$(unit)),$(build)-$(unit)-$(piece)),$(build)-$(unit))))
 
 .PHONY: pnr pnr-unit pnr-piece pnr-report
 
@@ -40,12 +47,13 @@ pnr-unit:
 	@test -n "$(UNIT)" -a -n "$(BUILD)" || { echo "give UNIT and BUILD"; exit 1; }
 	@for tool in $(SYNTH) $(PNR_EXE) $(EQCHECK) klayout; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
-	@echo "== pnr $(BUILD) $(UNIT): synthesis$(if $(PNR_SPLIT), keeping $(PNR_SPLIT))"
-	SYNTH_KEEP="$(PNR_SPLIT)" $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) BUILD=$(BUILD)
+	@echo "== pnr $(BUILD) $(UNIT): synthesis$(if $(PNR_SPLIT), keeping $(strip $(PNR_KEEP)))"
+	SYNTH_KEEP="$(strip $(PNR_KEEP))" $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) BUILD=$(BUILD)
 	rm -rf $(PNR_SYNTH)/pieces $(PNR_EQUIV)
 	mkdir -p $(PNR_SYNTH)/pieces
 ifneq ($(PNR_SPLIT),)
 	python3 pnr/split_netlist.py $(PNR_SYNTH)/$(UNIT).v $(UNIT) $(PNR_SYNTH)/pieces $(PNR_SPLIT)
+	$(foreach piece,$(PNR_NESTED),python3 pnr/split_netlist.py $(PNR_SYNTH)/$(UNIT).v $(piece) $(PNR_SYNTH)/pieces $(PNR_SPLIT_$(piece)) && ) true
 else
 	cp $(PNR_SYNTH)/$(UNIT).v $(PNR_SYNTH)/pieces/$(UNIT).v
 endif
@@ -55,7 +63,8 @@ endif
 	    NETLIST=$(PNR_SYNTH)/pieces/$$piece.v || status=1; \
 	done; \
 	cat $(foreach piece,$(PNR_PIECES),$(PNR_ROOT)/$(call pnr_folder,$(piece))/results/asap7/$(subst -,_,$(call pnr_folder,$(piece)))/base/6_final.v) \
-	  $(if $(PNR_SPLIT),$(PNR_SYNTH)/pieces/$(UNIT)_pieces.v) > $(PNR_SYNTH)/pieces/routed.v || status=1; \
+	  $(if $(PNR_SPLIT),$(PNR_SYNTH)/pieces/$(UNIT)_pieces.v) $(foreach piece,$(PNR_NESTED),$(PNR_SYNTH)/pieces/$(piece)_pieces.v) \
+	  > $(PNR_SYNTH)/pieces/routed.v || status=1; \
 	sh tools/pnr_equiv.sh rtl/brk_$(BUILD).f $(UNIT) $(PNR_SYNTH)/pieces/routed.v $(PNR_SYNTH)/stages $(PNR_EQUIV) || status=1; \
 	exit $$status
 
