@@ -7,10 +7,11 @@ The netlist holds the unit and the listed submodules as separate modules.
 Each instance of a listed submodule leaves the unit and becomes a layout of
 its own. The rest of the unit (UNIT_rest) gets a port for each pin of the
 instances it lost, behind a buffer or a tie cell, so that it is a netlist of
-cells only. UNIT_pieces.v joins the routed pieces again under the unit's name
-for the equivalence check.
+cells only. UNIT_join.json lists what join_pieces.py needs to join the routed
+pieces again under the unit's name for the equivalence check.
 """
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -160,21 +161,13 @@ def main():
     (out_dir / f"{rest}.v").write_text(rest_text)
     print(f"split: {rest} written with {len(new_ports)} new ports and {cell_index} buffer and tie cells")
 
-    # Join the pieces under the unit's name
-    lines = [f"module {unit}({', '.join(top['ports'])});"]
-    for port in top["ports"]:
-        width, high, low = top["widths"][port]
-        range_text = f"[{high}:{low}] " if high is not None else ""
-        lines.append(f"  {top['directions'][port]} {range_text}{port};")
-    for declaration in new_declarations:
-        lines.append("  wire " + declaration.split(None, 1)[1])
-    rest_pins = [f".{port}({port})" for port in top["ports"] + new_ports]
-    lines.append(f"  {rest} u_rest (\n    " + ",\n    ".join(rest_pins) + "\n  );")
+    # Note the pieces that join the routed rest under the unit's name
+    instances = []
     for module, instance, pins in wrapper_instances:
-        lines.append(f"  {module} {instance} (\n    " + ",\n    ".join(pins) + "\n  );")
-    lines.append("endmodule")
-    (out_dir / f"{unit}_pieces.v").write_text("\n".join(lines) + "\n")
-    print(f"split: {unit}_pieces.v joins {rest} and {len(wrapper_instances)} pieces")
+        instances.append(f"  {module} {instance} (\n    " + ",\n    ".join(pins) + "\n  );")
+    join = {"unit": unit, "rest": rest, "ports": top["ports"], "new_ports": new_ports, "instances": "\n".join(instances)}
+    (out_dir / f"{unit}_join.json").write_text(json.dumps(join, indent=1) + "\n")
+    print(f"split: {unit}_join.json joins {rest} and {len(wrapper_instances)} pieces")
     return 0
 
 
