@@ -4,7 +4,9 @@
 # whole or in the pieces that pnr/pieces.mk lists, and proves the routed
 # netlist equal to the RTL. PNR_REDO=PIECE lays out only that piece again and
 # takes the others from their last layout. A piece with a split of its own in
-# pnr/pieces.mk is split once more along its listed submodules.
+# pnr/pieces.mk is split once more along its listed submodules. Each routed
+# rest is joined with its pieces under the name of the module it came from, so
+# that its cells and macros keep the names of the RTL for the equivalence check.
 
 include pnr/pieces.mk
 
@@ -21,7 +23,9 @@ PNR_SYNTH   = $(abspath $(BUILD_DIR))/synth/$(BUILD)-$(UNIT)
 PNR_PIECES  = $(call pnr_pieces,$(UNIT))
 PNR_REDO   ?= $(PNR_PIECES)
 PNR_EQUIV   = $(PNR_ROOT)/equiv/$(BUILD)-$(UNIT)
+PNR_RESTS   = $(if $(PNR_SPLIT),$(UNIT)_rest $(addsuffix _rest,$(PNR_NESTED)))
 pnr_folder  = $(BUILD)-$(UNIT)$(if $(PNR_SPLIT),-$(1))
+pnr_final   = $(PNR_ROOT)/$(call pnr_folder,$(1))/results/asap7/$(subst -,_,$(call pnr_folder,$(1)))/base/6_final.v
 
 # Pieces of a unit, a split piece giving its rest and its own pieces
 pnr_pieces = $(if $(PNR_SPLIT_$(1)),$(1)_rest $(foreach part,$(PNR_SPLIT_$(1)),\
@@ -62,9 +66,9 @@ endif
 	  $(MAKE) --no-print-directory pnr-piece BUILD=$(BUILD) PIECE=$$piece LAYOUT=$$folder \
 	    NETLIST=$(PNR_SYNTH)/pieces/$$piece.v || status=1; \
 	done; \
-	cat $(foreach piece,$(PNR_PIECES),$(PNR_ROOT)/$(call pnr_folder,$(piece))/results/asap7/$(subst -,_,$(call pnr_folder,$(piece)))/base/6_final.v) \
-	  $(if $(PNR_SPLIT),$(PNR_SYNTH)/pieces/$(UNIT)_pieces.v) $(foreach piece,$(PNR_NESTED),$(PNR_SYNTH)/pieces/$(piece)_pieces.v) \
-	  > $(PNR_SYNTH)/pieces/routed.v || status=1; \
+	{ $(foreach piece,$(PNR_PIECES),$(if $(filter $(piece),$(PNR_RESTS)),\
+	    python3 pnr/join_pieces.py $(call pnr_final,$(piece)) $(PNR_SYNTH)/pieces/$(piece:_rest=)_join.json,\
+	    cat $(call pnr_final,$(piece))) &&) true; } > $(PNR_SYNTH)/pieces/routed.v || status=1; \
 	sh tools/pnr_equiv.sh rtl/brk_$(BUILD).f $(UNIT) $(PNR_SYNTH)/pieces/routed.v $(PNR_SYNTH)/stages $(PNR_EQUIV) || status=1; \
 	exit $$status
 
