@@ -16,10 +16,18 @@ other kind is not excused.
      - Kind
      - Reason
    * - Layout of the large build (``make pnr``)
-     - Not run
-     - Only ``brk_regs`` of the large build was laid out
-       (``doc/layout.rst``). The other units were not run in the time that
-       the layouts had on a shared machine.
+     - Missed target
+     - Every unit of the large build was laid out (``doc/layout.rst``). In
+       ``brk_clutter`` the router leaves violations at the pin edges of the
+       register files, 4,111 in the better of two attempts, so no timing
+       exists. The 52 register files stand in nine columns, and the
+       violations gather at six of them. The joined routed pieces of
+       ``brk_stft`` were not proved equal to the RTL, because the check
+       ended without an answer (exit 2). The RTL holds x there, where
+       ``brk_ram_1r1w`` reads ``tile_out`` past its end for the delay and
+       column buffers. The other units and pieces meet setup and hold at
+       both corners with no router violation or unrouted net and were
+       proved equal to their RTL.
    * - Layout of ``brk_track``, small build
      - Not run
      - The unit is laid out in three pieces (``brk_track_angle``,

@@ -18,7 +18,8 @@ submodules, as ``pnr/pieces.mk`` lists:
    * - Unit
      - Pieces
    * - ``brk_track``
-     - ``brk_track_angle``, ``brk_track_cfar`` and the rest of the unit
+     - ``brk_track_cfar``, ``brk_track_square`` (both instances),
+       the rest of ``brk_track_angle`` and the rest of the unit
    * - ``brk_rfft``
      - ``brk_fft_sdf`` and the rest of the unit
    * - ``brk_stft``
@@ -29,7 +30,16 @@ Synthesis keeps the ports of the listed submodules, and
 rest of the unit (``<unit>_rest``) gets a port for every pin of each instance
 it lost, behind a buffer or a tie cell, so that every piece is a netlist of
 cells and macros. Each piece is timed against the same port budgets as a whole
-unit.
+unit. A reset that synthesis buffered inside the unit reaches the piece through
+such a port, while the clock must come straight from the unit's ``clk``.
+
+A piece that has a split of its own in ``pnr/pieces.mk`` is cut once more in
+the same way, and the joined netlist of that piece takes the place of the
+piece. ``brk_track_angle`` has 48,728 cells in the large build, so its two
+exact squares are laid out apart as one layout of ``brk_track_square`` (7,934
+cells), which leaves 32,860 cells in ``brk_track_angle_rest``. These are the
+cell counts of the synthesis that ``make pnr-unit UNIT=brk_track BUILD=large``
+runs.
 
 
 Running it
@@ -139,13 +149,22 @@ clock, with 40 ps of clock uncertainty.
 Equivalence
 -----------
 
-The routed netlist of each unit (the pieces joined again under the unit's
-name by ``<unit>_pieces.v``) is proved equal to the unit's RTL, read with the
+The routed netlist of each unit is proved equal to the unit's RTL, read with the
 macro branch of the RAM wrappers. The macros are compared at their pins. The
 proof lets registers be merged, copied or removed as synthesis does, and
 takes the RTL to power up in whatever state serves, so it says nothing about
 registers without a reset. A run that ends in no answer, a time-out or a
 refused input fails.
+
+For a unit laid out in pieces, ``pnr/join_pieces.py`` turns each routed rest
+back into the module it came from. The rest takes that module's name and
+ports, the ports that the split added become wires, and the pieces are
+instantiated under their own instance names. The cells and macros of the rest
+so keep the names that they have in the RTL, by which the check pairs registers
+and macros by. With the rest one level further down, as an instance of its
+own, the check of ``brk_track`` found no partner for 15,480 registers and the
+check of ``brk_stft`` paired its register files by guess, and both ended
+without an answer.
 
 
 Results
@@ -309,6 +328,15 @@ were not proved equal to the RTL, so ``make pnr-report`` fails for them:
 Large build
 ~~~~~~~~~~~
 
+Every unit of the large build was laid out with ``make pnr-unit
+UNIT=<unit> BUILD=large PNR_CORES=2``, one layout at a time on the shared
+eight-core machine, on the RTL of commit ``574cc6d``. Synthesis and layout
+took 5 to 28 minutes a unit, and an equivalence check 1 to 17 minutes. The
+pieces of ``brk_rfft``, ``brk_track`` and ``brk_stft`` were laid out before
+``pnr/join_pieces.py`` joined them. Their equivalence was run again with
+``make pnr-unit PNR_REDO=``, which lays out no piece, and synthesis gave the
+same pieces byte for byte.
+
 .. list-table::
    :header-rows: 1
 
@@ -324,18 +352,190 @@ Large build
      - DRC
      - Unrouted
      - Equivalence
-   * - ``brk_regs``
-     - 8,030
+   * - ``brk_ingest``
+     - 20,287
+     - 4
+     - 5,126
+     - 54.1
+     - +175.9
+     - +95.3
+     - +520.2
+     - +24.1
      - 0
-     - 907
-     - 61.5
-     - +543.1
-     - +60.1
-     - +694.7
-     - +27.9
+     - 0
+     - proved
+   * - ``brk_rfft: brk_rfft_rest``
+     - 3,757
+     - 8
+     - 2,643
+     - 21.4
+     - +270.4
+     - +63.1
+     - +769.5
+     - +27.6
+     - 0
+     - 0
+     - proved
+   * - ``brk_rfft: brk_fft_sdf``
+     - 53,898
+     - 3
+     - 8,296
+     - 57.4
+     - +125.4
+     - +91.2
+     - +893.9
+     - +23.3
+     - 0
+     - 0
+     - proved
+   * - ``brk_event``
+     - 25,215
+     - 1
+     - 3,373
+     - 64.3
+     - +516.1
+     - +97.1
+     - +689.0
+     - +21.9
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_rest``
+     - 12,105
+     - 0
+     - 1,378
+     - 64.2
+     - +126.6
+     - +61.3
+     - +609.5
+     - +27.6
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_angle_rest``
+     - 56,214
+     - 0
+     - 7,005
+     - 63.4
+     - +14.3
+     - +86.4
+     - +659.0
+     - +25.5
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_square``
+     - 15,265
+     - 0
+     - 1,968
+     - 69.3
+     - +329.7
+     - +99.9
+     - +928.2
+     - +27.8
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_cfar``
+     - 41,580
+     - 0
+     - 5,416
+     - 59.5
+     - +104.0
+     - +101.7
+     - +721.8
+     - +24.7
+     - 0
+     - 0
+     - proved
+   * - ``brk_bf``
+     - 34,367
+     - 8
+     - 6,231
+     - 53.8
+     - +63.5
+     - +57.9
+     - +701.1
+     - +26.2
+     - 0
+     - 0
+     - proved
+   * - ``brk_stft: brk_stft_rest``
+     - 22,050
+     - 5
+     - 4,037
+     - 59.4
+     - +47.5
+     - +88.9
+     - +665.1
+     - +21.6
+     - 0
+     - 0
+     - exit 2
+   * - ``brk_stft: brk_fft_sdf``
+     - 41,595
+     - 0
+     - 5,785
+     - 60.1
+     - +196.6
+     - +96.6
+     - +925.7
+     - +26.0
+     - 0
+     - 0
+     - exit 2
+   * - ``brk_feat``
+     - 29,509
+     - 8
+     - 5,821
+     - 53.8
+     - +267.8
+     - +97.5
+     - +754.7
+     - +23.3
+     - 0
+     - 0
+     - proved
+   * - ``brk_regs``
+     - 8,381
+     - 0
+     - 959
+     - 59.7
+     - +493.0
+     - +103.9
+     - +678.4
+     - +28.8
      - 0
      - 0
      - proved
 
-Only ``brk_regs`` of the large build was laid out. The other units of the
-large build were not run, and ``doc/known_issues.rst`` lists them.
+One layout of the large build did not finish, and the pieces of ``brk_stft``
+were not proved equal to the RTL, so ``make pnr-report`` fails for them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Result
+   * - ``brk_clutter``
+     - 52 register files in nine columns. The router left 4,111 violations
+       on M4 and M5, nearly all at the pin edges of six of the nine columns,
+       and extraction refuses a layout with shorts, so no timing exists. The
+       routed netlist was proved equal to the RTL. At the failing pin edges
+       the router reached a pin through a via at its inner end, with an M4
+       patch into the power rails of the macro. A second layout with every
+       pin edge at one offset from the routing tracks cleared the five
+       columns with their pins on the left, but three of the four columns
+       with their pins on the right failed at the same offset at which the
+       fourth was clean. It ended at 7,467 violations, so that change was
+       not kept.
+   * - ``brk_stft``
+     - The equivalence check of the joined pieces ended without an answer
+       (exit 2) after 17 minutes, with 370 registers of the RTL matched to
+       none. The reference holds x where the RAM wrapper of the delay and
+       column buffers reads past the end of its rows (``tile_out`` in
+       ``brk_ram_1r1w``), and the check names that x as a possible cause.
+       With every x of the RTL allowed to take any value in the netlist,
+       the same check proved the pieces equal in a minute. The check is not
+       run that way, because the read past the end should rather be removed
+       from the wrapper.

@@ -54,7 +54,7 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Area, macros included | 39,514 um² | 63,057 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
-| Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | `brk_regs` passes, the other units not run | every unit | `make pnr` |
+| Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | 8 of 9 units routed clean with positive slack (`brk_clutter` failed), 7 of them proved (not `brk_stft`) | every unit | `make pnr` |
 | RTL line and branch coverage | 99.8% and 99.3% | 97.4% and 96.9% | 90% | `make coverage` (three overrun and spacing cases left out) |
 | Falls alarmed, evaluation set (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, evaluation set (see below) | 1.7 (2 in 60) | 10.7 (9 in 42) | at most 1 | `make detect` |
