@@ -121,7 +121,16 @@ module brk_ram_1p #(
       assign row       = addr_pad[PW-1:MAW];
       assign data_pad  = {{LW{1'b0}}, wr_data};
       assign line_in   = data_pad[LW-1:0];
-      assign line_out  = tile_out[row_reg*LW+:LW];
+      // Read zeros past the last row. A row count that is not a power of two
+      // leaves row indices with no macro behind them, which simulation would
+      // read as unknown and synthesis as any value.
+      if ((ROWS & (ROWS - 1)) == 0) begin : g_rows_full
+        assign line_out = tile_out[row_reg*LW+:LW];
+      end else begin : g_rows_padded
+        wire [(1<<RW)*LW-1:0] tile_padded;
+        assign tile_padded = {{((1 << RW) - ROWS) * LW{1'b0}}, tile_out};
+        assign line_out = tile_padded[row_reg*LW+:LW];
+      end
 
       // Row select and output register
       always @(posedge clk) begin
