@@ -31,6 +31,10 @@ ifeq ($(PNR_DESIGN),brk_rfft_rest)
 # Leave room for the separation buffer macros beside little logic
 export CORE_UTILIZATION = 20
 endif
+ifeq ($(PNR_DESIGN),brk_stft_rest)
+# Leave room for the column and delay register files in columns
+export CORE_UTILIZATION = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
