@@ -28,12 +28,6 @@ other kind is not excused.
        column buffers. The other units and pieces meet setup and hold at
        both corners with no router violation or unrouted net and were
        proved equal to their RTL.
-   * - Layout of ``brk_track``, small build
-     - Not run
-     - The unit is laid out in three pieces (``brk_track_angle``,
-       ``brk_track_cfar`` and the rest), which were not run in the time
-       that the layouts had. Its layout, timing and equivalence are not
-       known.
    * - Layout of ``brk_clutter``, small build
      - Missed target
      - After two attempts the router leaves violations on M4 and M5 at the
@@ -42,16 +36,6 @@ other kind is not excused.
        two M5 power straps. The unit has 14 register files of 212 pins on
        one edge. Timing was not reached, because extraction refuses a layout
        with shorts. ``doc/layout.rst`` describes the macro columns.
-   * - Equivalence of the units laid out in pieces
-     - Not proved
-     - The joined routed pieces of ``brk_stft`` were not proved equal to
-       the RTL: the check ended without an answer (exit 2, no relation
-       found between the registers), as the check of the joined pieces
-       against the whole unit's RTL with the hints of a synthesis that kept
-       ``brk_fft_sdf`` apart. A separate check proved the joined routed
-       pieces equal to that synthesized netlist register by register, but
-       the step from the RTL to the synthesized netlist ended without an
-       answer within its 400 s budget. The pieces of ``brk_rfft`` were proved.
    * - Hold timing
      - Measured in layout only
      - Synthesis does not time hold. Layout repairs and times it at the fast

@@ -19,7 +19,9 @@ submodules, as ``pnr/pieces.mk`` lists:
      - Pieces
    * - ``brk_track``
      - ``brk_track_cfar``, ``brk_track_square`` (both instances),
-       the rest of ``brk_track_angle`` and the rest of the unit
+       the rest of ``brk_track_angle`` and the rest of the unit in the large
+       build, and ``brk_track_angle``, ``brk_track_cfar`` and the rest of the
+       unit in the small build
    * - ``brk_rfft``
      - ``brk_fft_sdf`` and the rest of the unit
    * - ``brk_stft``
@@ -103,9 +105,12 @@ The settings are those of the ASAP7 platform with these changes:
      - The macros in the unit's netlist
      - Only the SRAM macros that the RAM wrappers picked are read
    * - ``CORE_UTILIZATION``
-     - 45 %, 30 % for ``brk_clutter`` and 20 % for ``brk_rfft_rest``
-     - These two hold many macros beside little logic, and the macro columns
-       need the room
+     - 45 %, 30 % for ``brk_clutter`` and ``brk_stft_rest`` and 20 % for
+       ``brk_rfft_rest``
+     - These three hold many macros beside little logic, and the macro
+       columns need the room. At 45 % the router left 71 violations on M4 at
+       the pin edge of the fifth register file of the small
+       ``brk_stft_rest``.
    * - ``MACRO_PLACE_HALO``
      - 2 um
      -
@@ -171,17 +176,20 @@ Results
 -------
 
 The figures below were taken with ``make pnr-unit`` for each unit and printed
-by ``make pnr-report``, on the RTL of commit ``ba56e9d``. ``brk_feat``,
-``brk_clutter``, ``brk_stft`` and the ``brk_fft_sdf`` piece of ``brk_rfft``
-were laid out on commit ``030963f``, whose RTL of these units is
-the same. The settings changed while the runs were made: ``brk_feat``, both
-pieces of ``brk_stft`` and the ``brk_fft_sdf`` piece of ``brk_rfft`` were laid
-out before the hold buffer limit was raised, and ``brk_feat`` also with a hold
-margin of 15 ps. Slack is in ps. DRC is the router's count of violations left.
-The run times were 4 to 15 minutes a unit on a shared eight-core machine.
+by ``make pnr-report``. Slack is in ps. DRC is the router's count of
+violations left.
 
 Small build
 ~~~~~~~~~~~
+
+The small build was laid out with ``make pnr-unit UNIT=<unit> BUILD=small
+PNR_CORES=2`` on the shared eight-core machine, on the RTL of commit
+``d4d0f8e``. Units laid out on an earlier commit are listed below only where
+synthesis of ``d4d0f8e`` gives the same netlist of each piece, byte for byte. A layout took 3 to 9 minutes. ``brk_track`` is laid
+out in three pieces, because its angle piece has 38,684 cells after synthesis
+and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
+2,780). Most of the cells that layout adds are hold buffers (29,508 of the
+70,313 cells of ``brk_track_angle``).
 
 .. list-table::
    :header-rows: 1
@@ -199,14 +207,14 @@ Small build
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 16,839
+     - 16,677
      - 2
-     - 3,321
-     - 55.5
-     - +62.8
-     - +93.0
-     - +469.2
-     - +21.0
+     - 3,328
+     - 55.6
+     - +65.4
+     - +100.6
+     - +470.0
+     - +24.7
      - 0
      - 0
      - proved
@@ -223,92 +231,128 @@ Small build
      - 0
      - proved
    * - ``brk_rfft: brk_fft_sdf``
-     - 44,564
+     - 45,089
      - 1
-     - 6,459
-     - 58.1
-     - +175.3
-     - +56.0
-     - +853.0
-     - +2.3
+     - 6,552
+     - 58.9
+     - +162.6
+     - +97.2
+     - +818.7
+     - +27.0
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_rest``
+     - 5,372
+     - 0
+     - 576
+     - 66.0
+     - +126.2
+     - +57.5
+     - +653.3
+     - +29.6
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_angle``
+     - 70,313
+     - 0
+     - 8,869
+     - 65.7
+     - +43.4
+     - +86.7
+     - +672.1
+     - +24.2
+     - 0
+     - 0
+     - proved
+   * - ``brk_track: brk_track_cfar``
+     - 41,629
+     - 0
+     - 5,407
+     - 59.8
+     - +93.2
+     - +101.3
+     - +714.0
+     - +26.1
      - 0
      - 0
      - proved
    * - ``brk_bf``
-     - 24,756
+     - 19,401
      - 2
-     - 3,530
-     - 53.3
-     - +254.3
-     - +58.8
-     - +792.4
-     - +26.0
+     - 2,899
+     - 53.5
+     - +327.3
+     - +63.8
+     - +808.6
+     - +25.2
      - 0
      - 0
      - proved
    * - ``brk_stft: brk_stft_rest``
-     - 14,826
-     - 3
-     - 2,683
-     - 56.9
-     - +24.9
-     - +52.0
-     - +653.7
-     - +3.8
+     - 18,806
+     - 5
+     - 3,683
+     - 37.5
+     - +34.9
+     - +84.4
+     - +666.0
+     - +21.0
      - 0
      - 0
-     - exit 2
+     - proved
    * - ``brk_stft: brk_fft_sdf``
-     - 41,580
+     - 41,590
      - 0
-     - 5,783
-     - 60.0
-     - +215.3
-     - +98.9
-     - +873.5
-     - +26.4
+     - 5,788
+     - 60.1
+     - +165.3
+     - +100.2
+     - +908.8
+     - +26.2
      - 0
      - 0
-     - exit 2
+     - proved
    * - ``brk_feat``
-     - 20,676
+     - 23,510
      - 2
-     - 3,145
-     - 54.8
-     - +286.1
-     - +57.4
-     - +652.4
-     - +12.0
+     - 3,409
+     - 57.5
+     - +296.3
+     - +63.8
+     - +623.8
+     - +26.9
      - 0
      - 0
      - proved
    * - ``brk_event``
-     - 12,694
+     - 12,515
      - 1
-     - 1,829
-     - 67.9
-     - +453.2
-     - +100.1
-     - +652.9
-     - +24.3
+     - 1,817
+     - 67.3
+     - +532.8
+     - +104.4
+     - +690.6
+     - +25.3
      - 0
      - 0
      - proved
    * - ``brk_regs``
-     - 6,407
+     - 6,650
      - 0
-     - 720
-     - 61.6
-     - +586.7
-     - +71.0
-     - +724.1
-     - +29.1
+     - 760
+     - 59.6
+     - +541.0
+     - +106.6
+     - +693.1
+     - +28.4
      - 0
      - 0
      - proved
 
-One layout of the small build did not finish, and the pieces of ``brk_stft``
-were not proved equal to the RTL, so ``make pnr-report`` fails for them:
+One unit of the small build is not in the table, so ``make pnr-report``
+fails for it:
 
 .. list-table::
    :header-rows: 1
@@ -318,12 +362,8 @@ were not proved equal to the RTL, so ``make pnr-report`` fails for them:
    * - ``brk_clutter``
      - 14 register files. The router left 1,228 violations at their pin
        edges (3,481 with the pin edges between the power straps), and
-       extraction refuses a layout with shorts, so no timing exists.
-   * - ``brk_stft``
-     - The equivalence check of the joined pieces ended without an answer
-       (exit 2)
-
-``brk_track`` of the small build was not laid out.
+       extraction refuses a layout with shorts, so no timing exists. It was
+       not laid out again on the RTL above.
 
 Large build
 ~~~~~~~~~~~
