@@ -40,23 +40,23 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 198,063
-     - 245,513
+     - 198,204
+     - 240,982
    * - Registers
      - 50,668
      - 59,623
    * - Area in um^2, macros included
-     - 39,514
-     - 63,057
+     - 39,559
+     - 62,476
    * - Macros
      - 31 (2 x 256x64 RAM, 28 x 128x64 and 1 x 64x64 register files)
      - 89 (4 x 256x64 RAM, 84 x 128x64 and 1 x 64x64 register files)
    * - Shortest period by the layout estimate
-     - 1,069 ps
-     - 1,095 ps
+     - 1,113 ps
+     - 1,157 ps
    * - Worst setup slack at 1,666 ps
-     - +202 ps
-     - +282 ps
+     - +89 ps
+     - +252 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
@@ -68,14 +68,15 @@ one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
 Worst paths
 -----------
 
-In both builds the worst paths start at the APB port budgets. A write of 0 to
-``CTRL.ENABLE`` in the start cycle cancels the run start, so the address and
-write decode of ``brk_regs`` gates ``run_start`` in the same cycle, and
-``run_start`` loads the per-hop settings and the start state of every unit.
-In the small build the worst endpoints are the timeline age of ``brk_ingest``
-and the band and floor settings of ``brk_feat`` (+202 ps and more), in the
-large build the phase and settings registers of ``brk_track`` (+282 ps and
-more).
+The worst paths start at the port budgets. A write of 0 to ``CTRL.ENABLE``
+in the start cycle cancels the run start, so the address and write decode of
+``brk_regs`` gates ``run_start`` in the same cycle, and ``run_start`` loads
+the start state of every unit. The worst endpoint of both builds is the
+timeline age of ``brk_ingest`` on that path (+89 ps in the small build, +252
+ps in the large one). In the large build the hop-end capture from
+``adc_tx_index`` into the per-hop settings of ``brk_track`` follows at +252
+ps. The decode could move into the APB setup phase, where the address is
+already stable, if the margin is needed.
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
@@ -90,8 +91,10 @@ Registers by unit
 
 Each unit was synthesized apart with ``make synth-units BUILD=small`` and
 ``make synth-units BUILD=large``, which run ``make synth-unit`` for every unit
-and print the table below (``build/synth/units-<build>.txt``). All rows come
-from one run on the present RTL. A unit built apart is not optimized across
+and print the table below (``build/synth/units-<build>.txt``). The
+``brk_stft`` row was measured again with ``make synth-unit UNIT=brk_stft`` in
+both builds after the RAM wrappers were made to read zeros past their last
+row, the only change since that run, which alters no other unit's netlist. A unit built apart is not optimized across
 its ports, so the sums are a little above the figures of the whole build.
 
 .. list-table::
@@ -134,9 +137,9 @@ its ports, so the sums are a little above the figures of the whole build.
      - 22,673
    * - ``brk_stft``
      - 10,054
-     - 49,049
+     - 51,828
      - 10,274
-     - 50,193
+     - 52,112
    * - ``brk_feat``
      - 3,260
      - 15,171
@@ -149,9 +152,9 @@ its ports, so the sums are a little above the figures of the whole build.
      - 14,150
    * - Sum
      - 50,909
-     - 238,733
+     - 241,512
      - 59,897
-     - 284,785
+     - 286,704
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and

@@ -48,10 +48,10 @@ s_apb ──► registers: shadow and active sets, status, counters             
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner | +202 ps | +282 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 198,063 (31 macros) | 245,513 (89 macros) | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner | +89 ps | +252 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 198,204 (31 macros) | 240,982 (89 macros) | | same |
 | Registers | 50,668 | 59,623 | | same |
-| Area, macros included | 39,514 um² | 63,057 um² | | same |
+| Area, macros included | 39,559 um² | 62,476 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | 8 of 9 units routed clean with positive slack (`brk_clutter` failed), 7 of them proved (not `brk_stft`) | every unit | `make pnr` |
