@@ -15,19 +15,16 @@ other kind is not excused.
    * - Item
      - Kind
      - Reason
-   * - Layout of the large build (``make pnr``)
+   * - Layout of ``brk_clutter``, large build
      - Missed target
-     - Every unit of the large build was laid out (``doc/layout.rst``). In
-       ``brk_clutter`` the router leaves violations at the pin edges of the
-       register files, 4,111 in the better of two attempts, so no timing
-       exists. The 52 register files stand in nine columns, and the
-       violations gather at six of them. The joined routed pieces of
-       ``brk_stft`` were not proved equal to the RTL, because the check
-       ended without an answer (exit 2). The RTL holds x there, where
-       ``brk_ram_1r1w`` reads ``tile_out`` past its end for the delay and
-       column buffers. The other units and pieces meet setup and hold at
-       both corners with no router violation or unrouted net and were
-       proved equal to their RTL.
+     - After two attempts the router leaves violations at the pin edges of
+       the register files: 4,111 with the 52 register files in nine columns
+       (the best), and 7,467 with every pin edge at one offset from the
+       routing tracks. Extraction refuses a layout with shorts, so no timing
+       exists. The routed netlist was proved equal to the RTL. Every other
+       unit of the large build meets setup and hold at both corners with no
+       router violation or unrouted net and was proved equal to its RTL
+       (``doc/layout.rst``).
    * - Layout of ``brk_clutter``, small build
      - Missed target
      - After two attempts the router leaves violations on M4 and M5 at the
@@ -39,8 +36,9 @@ other kind is not excused.
    * - Hold timing
      - Measured in layout only
      - Synthesis does not time hold. Layout repairs and times it at the fast
-       corner for every unit it lays out (``doc/layout.rst``). The units that
-       are not laid out have no hold figure.
+       corner for every unit it lays out (``doc/layout.rst``). ``brk_clutter``
+       has no hold figure in either build, because its layouts did not
+       route.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - The envelopes are found on exact sums of the column bins, so they

@@ -372,10 +372,14 @@ Every unit of the large build was laid out with ``make pnr-unit
 UNIT=<unit> BUILD=large PNR_CORES=2``, one layout at a time on the shared
 eight-core machine, on the RTL of commit ``574cc6d``. Synthesis and layout
 took 5 to 28 minutes a unit, and an equivalence check 1 to 17 minutes. The
-pieces of ``brk_rfft``, ``brk_track`` and ``brk_stft`` were laid out before
+pieces of ``brk_rfft`` and ``brk_track`` were laid out before
 ``pnr/join_pieces.py`` joined them. Their equivalence was run again with
 ``make pnr-unit PNR_REDO=``, which lays out no piece, and synthesis gave the
-same pieces byte for byte.
+same pieces byte for byte. The RAM wrappers were then changed to read zeros
+past their last row (commit ``d4d0f8e``). Synthesis of that RTL gives every
+other unit and piece of the large build the same netlist byte for byte, so
+only ``brk_stft`` was laid out again, with ``make pnr-unit UNIT=brk_stft
+BUILD=large PNR_CORES=3`` and the rest at 30% utilization.
 
 .. list-table::
    :header-rows: 1
@@ -501,17 +505,17 @@ same pieces byte for byte.
      - 0
      - proved
    * - ``brk_stft: brk_stft_rest``
-     - 22,050
+     - 22,018
      - 5
-     - 4,037
-     - 59.4
-     - +47.5
-     - +88.9
-     - +665.1
-     - +21.6
+     - 4,052
+     - 39.7
+     - +14.1
+     - +52.6
+     - +659.9
+     - +20.4
      - 0
      - 0
-     - exit 2
+     - proved
    * - ``brk_stft: brk_fft_sdf``
      - 41,595
      - 0
@@ -523,7 +527,7 @@ same pieces byte for byte.
      - +26.0
      - 0
      - 0
-     - exit 2
+     - proved
    * - ``brk_feat``
      - 29,509
      - 8
@@ -549,8 +553,8 @@ same pieces byte for byte.
      - 0
      - proved
 
-One layout of the large build did not finish, and the pieces of ``brk_stft``
-were not proved equal to the RTL, so ``make pnr-report`` fails for them:
+One layout of the large build did not finish, so ``make pnr-report`` fails
+for it:
 
 .. list-table::
    :header-rows: 1
@@ -569,13 +573,3 @@ were not proved equal to the RTL, so ``make pnr-report`` fails for them:
        with their pins on the right failed at the same offset at which the
        fourth was clean. It ended at 7,467 violations, so that change was
        not kept.
-   * - ``brk_stft``
-     - The equivalence check of the joined pieces ended without an answer
-       (exit 2) after 17 minutes, with 370 registers of the RTL matched to
-       none. The reference holds x where the RAM wrapper of the delay and
-       column buffers reads past the end of its rows (``tile_out`` in
-       ``brk_ram_1r1w``), and the check names that x as a possible cause.
-       With every x of the RTL allowed to take any value in the netlist,
-       the same check proved the pieces equal in a minute. The check is not
-       run that way, because the read past the end should rather be removed
-       from the wrapper.

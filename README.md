@@ -54,17 +54,22 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Area, macros included | 39,559 um² | 62,476 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
-| Unit layouts routed with no router violation, no negative slack at the slow and fast corners, and proved equal to the RTL | 7 of 9 units routed clean with positive slack (`brk_clutter` failed, `brk_track` not run), 6 of them proved (not `brk_stft`) | 8 of 9 units routed clean with positive slack (`brk_clutter` failed), 7 of them proved (not `brk_stft`) | every unit | `make pnr` |
+| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners, routed netlist proved equal to the RTL | 8 of 9 units pass (12 layouts), `brk_clutter` fails routing | 8 of 9 units pass (13 layouts), `brk_clutter` fails routing | every unit | `make pnr`, `make pnr-report` |
+| Worst layout slack of the passing units, WC setup and BC hold | +34.9 ps and +21.0 ps | +14.1 ps and +20.4 ps | 0 or more | same |
 | RTL line and branch coverage | 99.8% and 99.3% | 97.4% and 96.9% | 90% | `make coverage` (three overrun and spacing cases left out) |
+| Mutants: 30 one-line RTL faults drawn across the units | 25 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
+| Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 8 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, evaluation set (see below) | 1.7 (2 in 60) | 10.7 (9 in 42) | at most 1 | `make detect` |
 
 Timing details are in `doc/timing.rst`. The detection figures come from all
 146 scenarios of the evaluation set, run once after the second choice of reset
 values, with every register but `TRACK_EN` at reset (`doc/verification.rst`,
-Detection figures). The false-alarm target is missed in both builds. The layout results of each unit are in `doc/layout.rst`.
-`doc/known_issues.rst` lists the misses, the units not yet laid out and every
-other open item.
+Detection figures). The false-alarm target is missed in both builds after two
+attempts. Each build is past 40,000 cells, so `make pnr` lays it out unit by
+unit from one `pnr/config.mk` and one `syn/constraints.sdc`, and units past
+40,000 cells in pieces along their own submodules (`doc/layout.rst`).
+`doc/known_issues.rst` lists the misses and every other open item.
 
 ## Documents
 
