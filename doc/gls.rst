@@ -89,7 +89,10 @@ Results
 -------
 
 The RTL changed between the runs, so each row names the netlist it ran on by
-its size. Every netlist of the small build had 2 ``fakeram_256x64`` and 26
+its size. The last two rows are the netlists of the present RTL (commit
+``d4d0f8e``), with 2 ``fakeram_256x64``, 28 ``fakeregfile_128x64`` and 1
+``fakeregfile_64x64`` macros in the small build and 4, 84 and 1 in the large
+build. Every netlist of the small build had 2 ``fakeram_256x64`` and 26
 ``fakeregfile_128x64`` macros, and the netlist of 183,413 cells also has the
 ``fakeregfile_64x64`` of the record FIFO. The netlist of the large build had
 4 ``fakeram_256x64``, 82 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``
@@ -132,6 +135,16 @@ needed, adds about a minute.
        cycles)
      - PASS
      - 862 s
+   * - ``small_reset`` (default)
+     - 198,204 and 50,668
+     - As above
+     - PASS
+     - 290 s
+   * - ``large_pair_gap`` (default of the large build)
+     - 240,982 and 59,623
+     - As above
+     - PASS
+     - 331 s
 
 In every run the seven control outputs were known from the first reset edge
 on and never unknown in a cycle out of reset (114,364 cycles for
