@@ -61,15 +61,10 @@ the same reason, because without X it repeats ``top-small-static``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` with the coverage cases
-and exclusions of this folder. With three runs at a time (``COV_JOBS=3``) on
-a shared machine the test runs took 1,346 s of wall time. The cases
-``test-top-small-overrun``, ``test-top-large-overrun`` and
-``test-top-large-min-spacing`` failed in that run, because the paced model of
-the time still freed channel-vector groups by any release. They wrote no
-coverage data, so the target ended with FAIL and the figures come from the
-other 74 runs. The cases at and below the corrected minimum spacing were not
-yet part of the run.
+The figures below were measured by ``make coverage`` within ``.ci/run`` on a
+clone of commit ``574cc6d``, with the coverage cases and exclusions of this
+folder. All 113 coverage runs passed (eight at a time on a shared machine).
+The later change of the RAM wrappers (commit ``d4d0f8e``) was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -78,14 +73,14 @@ yet part of the run.
      - Lines
      - Branches
    * - Small
-     - 2406 of 2411 (99.8%)
-     - 2059 of 2074 (99.3%)
+     - 2464 of 2467 (99.9%)
+     - 2082 of 2094 (99.4%)
    * - Large
-     - 2775 of 2850 (97.4%)
-     - 2462 of 2540 (96.9%)
+     - 2845 of 2906 (97.9%)
+     - 2497 of 2560 (97.5%)
    * - Both builds merged
-     - 3052 of 3127 (97.6%)
-     - 2743 of 2821 (97.2%)
+     - 3122 of 3183 (98.1%)
+     - 2778 of 2841 (97.8%)
 
 Every file is at 100% except these:
 
@@ -98,31 +93,15 @@ Every file is at 100% except these:
      - What is missed
    * - ``brk_rom_corr.v``
      - not in the build
-     - 47.0%, 45.3%
-     - The TX1 correction of 70 of the 128 centroid values. The runs return
-       only the centroids of their own scenes.
-   * - ``brk_bf_mac.v``
-     - 100%, 66.7%
-     - 100%, 100%
-     - Saturation of a ring sample. No small-build stimulus drives a
-       beamformed sum past 24 bits.
+     - 56.1%, 54.7%
+     - The TX1 correction of most of the 128 centroid values. The runs
+       return only the centroids of their own scenes.
    * - ``brk_regs.v``
-     - 96.0%, 91.1%
-     - 96.0%, 91.1%
-     - Reads of ``BUILD``, ``VERSION``, ``HOP``, ``LAST_HOP``,
-       ``ALARM_SLOTS``, ``GAP_LIMIT`` and ``SLOT_STATE``, and a byte strobe
-       held low. The top-level testbench drives every strobe and reads only
-       status, and the register test does not run in Verilator (see below).
-   * - ``brk_ingest_timeline.v``
-     - 100%, 98.0%
-     - 100%, 98.7%
-     - The saturated length of a stray-strobe run, which needs more than 15
-       strays in a row without a re-anchor.
-   * - ``brk_ingest_desc.v``
-     - 100%, 97.7%
-     - 100%, 100%
-     - The TX1 arm of the channel-vector group select, which one TX never
-       takes. It has no exclusion.
+     - 97.8%, 95.2%
+     - 97.8%, 95.2%
+     - A few register reads and byte-strobe arms. The register tests of
+       ``dv/unit/regs`` do not run in Verilator, and the top-level testbench
+       reads only some registers.
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``

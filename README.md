@@ -56,7 +56,7 @@ s_apb ──► registers: shadow and active sets, status, counters             
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners, routed netlist proved equal to the RTL | 8 of 9 units pass (12 layouts), `brk_clutter` fails routing | 8 of 9 units pass (13 layouts), `brk_clutter` fails routing | every unit | `make pnr`, `make pnr-report` |
 | Worst layout slack of the passing units, WC setup and BC hold | +34.9 ps and +21.0 ps | +14.1 ps and +20.4 ps | 0 or more | same |
-| RTL line and branch coverage | 99.8% and 99.3% | 97.4% and 96.9% | 90% | `make coverage` (three overrun and spacing cases left out) |
+| RTL line and branch coverage | 99.9% and 99.4% | 97.9% and 97.5% | 90% | `make coverage` |
 | Mutants: 30 one-line RTL faults drawn across the units | 25 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 8 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
