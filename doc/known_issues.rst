@@ -94,6 +94,41 @@ other kind is not excused.
        the line of sight and falling mostly across it. A fall at 6.3 m
        (``tune-large-fall-beside-walker-02``) never passed 14 bins and was
        missed. No single ``FALL_SWING`` separates the two.
+   * - Bound on ``STATUS.BUSY`` after a stop
+     - Test gap
+     - No assertion bounds the time from a stop to the fall of ``BUSY``,
+       because below the minimum spacing the drain time of the slot queue
+       depends on its contents. The register tests poll ``BUSY`` after
+       every stop, and stops from T_end - 1 to T_end + 3 around a hop end
+       were run, the last two only in a copy of the register test.
+   * - One-cycle reset in the testbench assertions
+     - Weakness
+     - ``dv/tb/brk_rsp_sva.sv`` disables its assertions on ``rst_n`` read
+       after the clock edge, as the bound checkers did before they gained a
+       sampled reset, so an attempt that starts in a one-cycle reset can run
+       on. None fired in the one-cycle reset cases.
+   * - Drops at the edge of a sink stall
+     - Test gap
+     - The model decides which records and columns the FIFOs drop under a
+       stall window, but it refuses to guess where an item enters near a
+       window edge with the FIFO nearly full, because the specification does
+       not fix that entry cycle. No case checks the exact fill of a draining
+       FIFO, and stall windows are not combined with a reset.
+   * - Status clear in the cycle of a hardware set
+     - Test gap
+     - The specification gives the outcome of a W1C write that meets a
+       hardware set in one cycle, but not the cycle in which each error sets
+       its bit, so it can be checked only with internal probes (the unit test
+       ``test-regs``). The top-level cases keep every clear at least 2,300
+       cycles from an event.
+   * - Unstated outcomes in the specification
+     - Weakness
+     - The specification does not say what ``STATUS.ANCHORED`` reads while
+       the run is stopped, nor which error classes can see more than one
+       error in one cycle ("several errors of one class in one cycle count
+       once"), and it gives the ``irq`` delay after a status change but not
+       after a write of ``IRQ_ENABLE`` (two cycles in the RTL). No test
+       depends on these.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The
