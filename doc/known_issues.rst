@@ -101,12 +101,6 @@ other kind is not excused.
        depends on its contents. The register tests poll ``BUSY`` after
        every stop, and stops from T_end - 1 to T_end + 3 around a hop end
        were run, the last two only in a copy of the register test.
-   * - One-cycle reset in the testbench assertions
-     - Weakness
-     - ``dv/tb/brk_rsp_sva.sv`` disables its assertions on ``rst_n`` read
-       after the clock edge, as the bound checkers did before they gained a
-       sampled reset, so an attempt that starts in a one-cycle reset can run
-       on. None fired in the one-cycle reset cases.
    * - Drops at the edge of a sink stall
      - Test gap
      - The model decides which records and columns the FIFOs drop under a

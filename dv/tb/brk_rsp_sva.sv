@@ -45,13 +45,20 @@ module brk_rsp_sva #(
       s_apb_psel && s_apb_penable |-> s_apb_pready && !$isunknown({s_apb_prdata, s_apb_pslverr}))
     else $error("APB access phase without pready");
 
+  // Sample the reset for the two-cycle rules. Their disable condition reads
+  // rst_n after the clock edge, so without this an attempt that spans a
+  // one-cycle reset would run on.
+  logic in_reset;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // AXI-Stream holding rules
-  a_evt_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_evt_hold: assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_evt_tvalid && !m_axis_evt_tready |=>
       m_axis_evt_tvalid && $stable(m_axis_evt_tdata) && $stable(m_axis_evt_tlast))
     else $error("record beat changed while stalled");
 
-  a_spec_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_spec_hold: assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_spec_tvalid && !m_axis_spec_tready |=>
       m_axis_spec_tvalid && $stable(m_axis_spec_tdata) && $stable(m_axis_spec_tlast))
     else $error("column beat changed while stalled");
