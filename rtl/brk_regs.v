@@ -275,8 +275,12 @@ module brk_regs #(
 
   // Read data and decode, registered in the setup phase. STATUS shows RUNNING
   // and START_PENDING as they stand in the access phase, so that a read whose
-  // access phase is the start cycle already returns RUNNING.
-  assign status_value = {28'd0, enable_reg & ~running_next, anchored, pipeline_busy, running_next};
+  // access phase is the start cycle already returns RUNNING. The timeline
+  // clears its anchor and hop number one cycle after the run stops, so mask
+  // both with RUNNING to keep a read right after the stop from showing them.
+  assign status_value = {
+    28'd0, enable_reg & ~running_next, anchored & running_next, pipeline_busy, running_next
+  };
 
   always @* begin
     read_value = 32'd0;
@@ -287,7 +291,7 @@ module brk_regs #(
       W_VERSION: read_value = BRK_VERSION_VALUE;
       W_CTRL: read_value = {31'd0, enable_reg};
       W_STATUS: read_value = status_value;
-      W_HOP: read_value = hop_number;
+      W_HOP: read_value = running_next ? hop_number : 32'd0;
       W_LAST_HOP: read_value = last_hop;
       W_IRQ_STATUS: read_value = {{(32 - NUM_IRQ) {1'b0}}, irq_status_reg};
       W_IRQ_ENABLE: read_value = {{(32 - NUM_IRQ) {1'b0}}, irq_enable_reg};
