@@ -148,6 +148,7 @@ module brk_event #(
   reg                         candidate_reg;
   reg                         late_reg;
   reg                         drop_reg;
+  reg                         overflow_hold_reg;
   reg  [           HOP_W-1:0] last_hop_reg;
 
   wire                        hop_end;
@@ -574,7 +575,8 @@ module brk_event #(
   assign m_axis_evt_tvalid = ~fifo_empty & rst_n;
   assign m_axis_evt_tlast  = out_beat_reg == 2'd3;
 
-  // Pulses and status
+  // Pulses and status. A hop that finds no free entry in the cycle in which a
+  // record is dropped pulses one cycle later, so that the counter sees both.
   always @(posedge clk) begin
     if (!rst_n) begin
       decisions_done_reg <= 1'b0;
@@ -583,6 +585,7 @@ module brk_event #(
       candidate_reg      <= 1'b0;
       late_reg           <= 1'b0;
       drop_reg           <= 1'b0;
+      overflow_hold_reg  <= 1'b0;
       last_hop_reg       <= {HOP_W{1'b0}};
     end else begin
       decisions_done_reg <= f3_valid && f3_fill + 1'b1 == FULL_FILL;
@@ -590,7 +593,8 @@ module brk_event #(
       alarm_reg <= f3_valid & alarm_entered;
       candidate_reg <= f3_valid & candidate_entered;
       late_reg <= start & entry_late_reg[head_reg];
-      drop_reg <= drop_now | overflow;
+      drop_reg <= drop_now | overflow | overflow_hold_reg;
+      overflow_hold_reg <= overflow & drop_now;
       if (start) last_hop_reg <= entry_hop_reg[head_reg];
     end
   end
