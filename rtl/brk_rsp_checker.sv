@@ -26,7 +26,17 @@ module brk_rsp_checker #(
     input logic                                            trk_cv_rd_en,
     input logic [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
     input logic                                            trk_run,
-    input logic                                            trk_vectors_read
+    input logic                                            trk_vectors_read,
+    input logic                                            run,
+    input logic                                            pipeline_busy,
+    input logic [                                     3:0] slot_resolved,
+    input logic                                            chirp_done_valid,
+    input logic [                         `BRK_DESC_W-1:0] chirp_done_desc,
+    input logic                                            hop_end,
+    input logic                                            feat_last,
+    input logic                                            hop_enqueue,
+    input logic                                            hop_retire,
+    input logic                                            trk_working
 );
 
   `include "brk_defs.vh"
@@ -169,6 +179,86 @@ module brk_rsp_checker #(
     end
   endgenerate
 
+  // Work queued at a stop. Each item ends in a cycle that the specification
+  // gives, and BUSY may stay high for a fixed tail after it, counted here
+  // from the cycle of the item's last event: 9 cycles after the chirp_done
+  // of a complete chirp, 2 after the end of a beamformer pass and 1 after the
+  // last record beat of a release leaves the staging.
+  localparam int OPEN_W = 8;
+  localparam int TAIL_W = 4;
+
+  logic [OPEN_W-1:0] slots_open;
+  logic [OPEN_W-1:0] samples_open;
+  logic [OPEN_W-1:0] hops_in_features;
+  logic [OPEN_W-1:0] hops_in_release;
+  logic [TAIL_W-1:0] tail;
+  logic [TAIL_W-1:0] tail_new;
+  logic              run_seen;
+  logic              busy_seen;
+  logic              sample_done;
+  logic              work_open;
+
+  assign sample_done = chirp_done_valid && (NUM_TX == 1 || chirp_done_desc[DESC_TX]);
+  assign work_open = slots_open != '0 || samples_open != '0 || hops_in_features != '0 ||
+      hops_in_release != '0 || trk_working;
+
+  always_comb begin
+    tail_new = (tail != '0) ? tail - 1'b1 : '0;
+    if (chirp_done_valid && !chirp_done_desc[DESC_GAP] && tail_new < TAIL_W'(9))
+      tail_new = TAIL_W'(9);
+    if (bf_sample_end && tail_new < TAIL_W'(2)) tail_new = TAIL_W'(2);
+    if (hop_retire && tail_new < TAIL_W'(1)) tail_new = TAIL_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slots_open       <= '0;
+      samples_open     <= '0;
+      hops_in_features <= '0;
+      hops_in_release  <= '0;
+      tail             <= '0;
+      run_seen         <= 1'b0;
+      busy_seen        <= 1'b0;
+    end else begin
+      slots_open <= slots_open + OPEN_W'($countones(slot_resolved)) - OPEN_W'(chirp_done_valid);
+      samples_open <= samples_open + OPEN_W'(sample_done) - OPEN_W'(bf_sample_end);
+      hops_in_features <= hops_in_features + OPEN_W'(hop_end) - OPEN_W'(feat_last);
+      hops_in_release <= hops_in_release + OPEN_W'(hop_enqueue) - OPEN_W'(hop_retire);
+      tail <= tail_new;
+      run_seen <= run;
+      busy_seen <= pipeline_busy;
+    end
+  end
+
+  // STATUS.BUSY after a stop falls once the queued work has ended
+  a_busy_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      !run && !run_start && !run_seen && !work_open && tail == '0 |-> !pipeline_busy)
+  else
+    $error(
+        "STATUS.BUSY high after a stop with no queued work left (slots %0d samples %0d hops %0d/%0d)",
+        slots_open,
+        samples_open,
+        hops_in_features,
+        hops_in_release
+    );
+
+  a_busy_no_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      !run && !run_start && !run_seen && !busy_seen |-> !pipeline_busy)
+  else $error("STATUS.BUSY rose while the run was stopped");
+
+  a_work_ended_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !work_open)
+  else
+    $error(
+        "run started with queued work counted (slots %0d samples %0d hops %0d/%0d)",
+        slots_open,
+        samples_open,
+        hops_in_features,
+        hops_in_release
+    );
+
 endmodule
 
 bind brk_rsp brk_rsp_checker #(
@@ -195,5 +285,15 @@ bind brk_rsp brk_rsp_checker #(
     .trk_cv_rd_en    (trk_cv_rd_en),
     .trk_cv_rd_addr  (trk_cv_rd_addr),
     .trk_run         (u_track.run_reg),
-    .trk_vectors_read(u_track.core_vectors_read)
+    .trk_vectors_read(u_track.core_vectors_read),
+    .run             (run),
+    .pipeline_busy   (pipeline_busy),
+    .slot_resolved   (u_ingest.rec_valid),
+    .chirp_done_valid(chirp_done_valid),
+    .chirp_done_desc (chirp_done_desc),
+    .hop_end         (hop_evt_valid && !hop_evt_start),
+    .feat_last       (feat_valid && feat_data[FT_SLOT_LSB+:SLOT_W] == SLOT_W'(NUM_SLOTS - 1)),
+    .hop_enqueue     (u_event.enqueue),
+    .hop_retire      (u_event.pop),
+    .trk_working     (u_track.phase_reg != u_track.PH_IDLE && u_track.phase_reg != u_track.PH_READY)
 );
