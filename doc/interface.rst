@@ -420,14 +420,39 @@ The ramp spacing and tolerance are used as described under Chirp timeline.
 Manual slot settings of hop h take effect at the track-table swap of hop h+1,
 and those loaded at the run start take effect for hop 0.
 
-Write and status interactions
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Access timing
+~~~~~~~~~~~~~
 
-A W1C bit that is set by the hardware in the same cycle in which software
-writes 1 to clear it stays set. The same holds for ``ERR_COUNT``: the counter
-is cleared by writing 1 to its ``ERR_STATUS`` bit, and an error in the same
-cycle leaves the bit set and the counter at 1. Several errors of one class in
-one cycle count once. Counters saturate at 65535.
+A write takes effect at the end of its access-phase cycle. A read returns the
+value that a register holds in its setup-phase cycle, so a read whose setup
+phase follows the access phase of a write returns the written value. In
+``STATUS``, RUNNING and START_PENDING are the exception (see Run control).
+
+Status bits and counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every event that sets a bit of ``ERR_STATUS`` or ``IRQ_STATUS`` has a set
+cycle U, which Status and errors gives for each bit relative to its cause at
+the ports. The bit is set at the end of cycle U, so a read whose setup phase
+is in cycle U + 1 or later returns it. An error is counted in ``ERR_COUNT`` at
+the end of the same cycle.
+
+Writing 1 to a bit of ``ERR_STATUS`` clears the bit and its ``ERR_COUNT``,
+and writing 1 to a bit of ``IRQ_STATUS`` clears that bit. A W1C write whose
+access phase is in cycle w clears the events whose set cycle is below w. An
+event with a set cycle of w or later is kept, so its bit stays set or is set
+again, and a counter cleared by the write counts it from 0. A W1C write in the
+set cycle of an error therefore leaves the bit set and the counter at 1.
+
+An error class can have at most one error in a cycle, because a cycle handles at
+most one strobe, one sample set, one window close, one end of an acquisition,
+one completed slow-time sample, one release, one record entry and one column
+entry. A counter therefore adds 1 for every error and stays at 65535 once it
+gets there. One cause can count in several classes, as a re-anchoring strobe
+counts as EARLY and REANCHOR. Only EVT_DROP can have two errors in one cycle,
+a record dropped at its entry and a hop dropped for lack of a pending-hop
+entry (see Below the minimum spacing). The hop's error then has a set cycle
+one later, so both are counted.
 
 
 Run control
@@ -441,9 +466,18 @@ background is marked for seeding, every ring fill count, centroid, feature
 history and event state is cleared, and the track table is rebuilt from the
 manual slot settings with every generation number advanced.
 
-A ``STATUS`` read returns the bits of its access-phase cycle. A read whose
-access phase is the start cycle therefore returns RUNNING high and
-START_PENDING low, and the next read already sees every effect of the start.
+A ``STATUS`` read returns RUNNING and START_PENDING as they stand in its
+access-phase cycle. A read whose access phase is the start cycle therefore
+returns RUNNING high and START_PENDING low, and the next read already sees
+every effect of the start. BUSY and ANCHORED are those of the setup-phase
+cycle, as for every other register.
+
+ANCHORED rises at the end of the cycle of the anchoring strobe, so a read
+whose setup phase is in the next cycle or later returns it high. It is low in
+every read that returns RUNNING low, so it reads 0 from the first read after a
+stop, and after a start it stays low until a new strobe anchors the timeline.
+``HOP`` also reads 0 while the run is stopped. ``LAST_HOP`` keeps its value
+across a stop and a start, until the next release or a reset.
 
 Writing 0 to ``CTRL.ENABLE`` stops the run in the next cycle. Acquisition
 stops at once, and a ramp in acquisition is dropped. Every slot resolved
@@ -456,6 +490,35 @@ unit is idle. Records and columns already in the output FIFOs stay there.
 ``STATUS.BUSY`` is high while any chirp, slow-time sample, column or decision
 of the block is in progress, including records waiting for their release
 time, and is low otherwise. It does not depend on the output FIFOs.
+
+Busy after a stop
+~~~~~~~~~~~~~~~~~
+
+Let the write that stops the run have its access phase in cycle w. BUSY is
+high until the work queued at the stop has ended, and it falls in the last of
+these cycles:
+
+* w + 2, if an acquisition was in progress in cycle w,
+* d + 1 for every gap slot and d + 10 for every complete chirp resolved in
+  cycle w or earlier, where d is the cycle in which the slot reaches the
+  beamformer (d + 10 is a + 4N + K_CLUT + 9 for a chirp admitted in cycle a),
+* v(m) + 2 for every slow-time sample m whose last ramp was resolved in cycle w
+  or earlier,
+* Y(h) for every hop with a tracker run,
+* X(h) + 4S + 2 for every hop whose hop-end event is in cycle w or earlier, or
+  F(h) for such a hop that found no free pending-hop entry.
+
+The quantities d, a, v, F, Y and X are those given under Below the minimum
+spacing, and they follow the same rules after the stop. BUSY then stays low
+until the next start. A read whose setup phase is in the cycle in which BUSY
+falls or later returns it low.
+
+At or above the minimum spacing, none of these cycles lies more than
+L_DEC + 4S - 1 cycles after w: 5,151 cycles in the large build and 2,439 in
+the small build. A stop in the cycle of a hop-end event reaches this worst
+case, because the release of that hop is then the last of them. Below the
+minimum spacing, the slots, samples and hops that wait at the stop can make
+BUSY fall later, by as much as they are late.
 
 
 Chirp timeline
@@ -1018,11 +1081,43 @@ FIFOs and drops
 
 The record FIFO holds 64 beats (two hops of the large build) and the column
 FIFO holds 2,048 beats (large build) or 512 beats (small build). An item (a
-record or a column) enters its FIFO whole or not at all: when the free space
-is less than the whole item at the moment its first beat would be written,
-the item is dropped, ``ERR_STATUS`` EVT_DROP or SPEC_DROP is set and the
-counter advances once for the item. Nothing in the block waits for a sink, so
-a stalled sink never changes the decisions, the timing or the other stream.
+record of 4 beats or a column of 130 beats) enters its FIFO whole or not at
+all, in its entry cycle e. Let B(e) be the number of beats of the items kept
+before it, less the beats transferred on the stream in cycles before e. The
+item is kept when B(e) plus its length is at most the size of the FIFO, and
+dropped otherwise. A beat transferred in cycle e itself does not make room for
+the item. A dropped item sets EVT_DROP or SPEC_DROP with the set cycle e + 1,
+and its counter advances by 1. Nothing in the block waits for a sink, so a
+stalled sink never changes the decisions, the timing or the other stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Entry cycle e
+     - First beat on the stream if the FIFO is empty
+   * - Record of slot s of hop h
+     - X(h) + 2 + 4s
+     - e + 1
+   * - Column of live slot s of hop h
+     - V(h) + 436 + 128s
+     - e + 4
+
+X(h) and V(h) are given under Below the minimum spacing. A kept record is
+written in cycles e to e + 3 and a kept column by cycle e + 127, before the
+next entry to the same FIFO.
+
+For a hop released on time, X(h) = T_end(h) + L_DEC - 3, so record s enters in
+cycle T_end(h) + L_DEC - 1 + 4s. When the last slot of the hop is a complete
+chirp admitted in cycle T_end(h) + 2 and the beamformer is idle when it
+arrives, as at or above the minimum spacing,
+V(h) = T_end(h) + 4N + K_CLUT + S (8C + 8) + 25. Column s then enters
+in cycle T_end(h) + 3,130 + 128s in the large build and T_end(h) + 1,603 +
+128s in the small build.
+
+A reset empties both FIFOs, and the items they held are lost, including one
+whose beats are partly transferred. B then counts only items kept after the
+reset. A stop leaves both FIFOs as they are.
 
 
 Status and errors
@@ -1074,8 +1169,70 @@ Status and errors
 ``IRQ_STATUS`` bits are set by: HOP_DONE when a hop's records are released,
 ALARM when any slot enters ALARM, CANDIDATE when any slot enters CANDIDATE,
 and ERROR when any ``ERR_STATUS`` bit other than CLIP is set by an error.
-``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered, so it follows a
-status change by one cycle.
+
+The set cycle U of each bit (see Status bits and counters) follows from its
+cause at the ports. T_end(h), X(h) and V(h) are given under Timing and Below
+the minimum spacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set cycle U
+   * - MISSING
+     - Window of a slot closes in cycle c, which is E(k) + TOL + 1 unless the
+       queue limit held the window
+     - c + 1
+   * - EARLY, WRONG_TX, OVERRUN, REANCHOR
+     - Strobe in cycle u
+     - u + 1
+   * - CUT_SHORT
+     - Strobe or window close that cuts the acquisition, in cycle c
+     - c + 1
+   * - STRAY
+     - Sample set in cycle u
+     - u + 1
+   * - PAIR_GAP
+     - TX1 slot of the sample resolved in cycle r
+     - r + 1
+   * - CLIP
+     - N-th sample set of the chirp in cycle t0
+     - t0 + 2
+   * - LATE
+     - Late hop h
+     - X(h) + 1
+   * - EVT_DROP
+     - Record dropped at entry cycle e
+     - e + 1
+   * - EVT_DROP
+     - Hop h without a free pending-hop entry
+     - T_end(h) + 2, or T_end(h) + 3 when a record is dropped in cycle
+       T_end(h) + 1
+   * - SPEC_DROP
+     - Column dropped at entry cycle e
+     - e + 1
+   * - HOP_DONE
+     - Release of hop h, whether its records are kept or dropped
+     - X(h) + 1
+   * - ALARM, CANDIDATE
+     - Decision of slot s of hop h, whose feature set leaves in cycle
+       f = V(h) + 593 + 128s
+     - f + 3
+   * - ERROR
+     - Any error but CLIP
+     - U of the error
+
+``LAST_HOP`` takes the hop number of a release at the end of cycle X(h), one
+cycle before HOP_DONE is set.
+
+``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered, so in cycle
+c + 1 it shows both registers as they are in cycle c. It rises in cycle U + 2
+after a set with U, and it changes in cycle w + 2 after a write of
+``IRQ_ENABLE`` or a W1C write of ``IRQ_STATUS`` whose access phase is in cycle
+w. For a hop released on time into an empty record FIFO, with HOP_DONE clear
+and enabled, ``irq`` rises in the cycle in which the hop's first record beat
+is presented.
 
 
 Timing
@@ -1241,14 +1398,23 @@ names its sample by the hop number modulo 8 and the sample index.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-* An APB write and a hardware update of the same status bit in one cycle:
-  the hardware set wins (see Write and status interactions).
+* A W1C write whose access phase is in the set cycle of an error: the bit
+  stays set and its counter reads 1 (see Status bits and counters).
+* A write of ``IRQ_ENABLE`` and a status set in one cycle: ``irq`` shows both
+  from the second cycle after it.
 * An APB write to a shadow register in a load cycle joins the next load.
 * A strobe and a sample set in one cycle: the sample set is taken first (see
   Strobes and slots).
 * Two slots picking one detection: the nearer slot wins, then the lower slot.
 * Writing ``CTRL.ENABLE`` to 0 in the cycle in which a pending start would
   take effect cancels the start.
+* A stop in the cycle of a hop-end event: the hop's records are released, and
+  BUSY falls L_DEC + 4S - 1 cycles later at or above the minimum spacing.
+* A beat transferred in the entry cycle of an item: it does not make room
+  for the item (see FIFOs and drops).
+* A record dropped at its entry and a hop without a pending-hop entry in one
+  cycle: both are counted, the hop one cycle later.
+* A reset while a sink is stalled: both FIFOs are emptied.
 
 
 Observation points
