@@ -96,33 +96,36 @@ other kind is not excused.
        missed. No single ``FALL_SWING`` separates the two.
    * - Bound on ``STATUS.BUSY`` after a stop
      - Test gap
-     - No assertion bounds the time from a stop to the fall of ``BUSY``,
-       because below the minimum spacing the drain time of the slot queue
-       depends on its contents. The register tests poll ``BUSY`` after
-       every stop, and stops from T_end - 1 to T_end + 3 around a hop end
-       were run, the last two only in a copy of the register test.
+     - The specification gives the cycle in which ``BUSY`` falls after a
+       stop, the last end of the work queued at the stop, and its worst case
+       at or above the minimum spacing (``doc/interface.rst``, Busy after a
+       stop). The bound checker of ``brk_rsp`` asserts in every test that
+       binds it that ``BUSY`` is low once that work has ended and never rises
+       while the run is stopped. It runs in simulation only, because the
+       register proof takes ``BUSY`` as a free input. No top-level case yet
+       reads ``BUSY`` at the cycle the specification gives, because the model
+       does not compute it.
    * - Drops at the edge of a sink stall
      - Test gap
-     - The model decides which records and columns the FIFOs drop under a
-       stall window, but it refuses to guess where an item enters near a
-       window edge with the FIFO nearly full, because the specification does
-       not fix that entry cycle. No case checks the exact fill of a draining
-       FIFO, and stall windows are not combined with a reset.
+     - The specification fixes the entry cycle of every record and column
+       and the drop rule in that cycle (``doc/interface.rst``, FIFOs and
+       drops). The model does not use them yet, so it still refuses an item
+       whose fate depends on them. No case has a stall window that starts or
+       ends with a FIFO one item from full, and stall windows are not
+       combined with a reset.
+   * - Hop without a pending-hop entry
+     - Test gap
+     - No test reaches a hop that finds both pending-hop entries taken. Its
+       ``EVT_DROP`` set cycle, its count beside a record dropped in the same
+       cycle and its term in the fall of ``BUSY`` after a stop are specified
+       from the RTL and not run in simulation.
    * - Status clear in the cycle of a hardware set
      - Test gap
-     - The specification gives the outcome of a W1C write that meets a
-       hardware set in one cycle, but not the cycle in which each error sets
-       its bit, so it can be checked only with internal probes (the unit test
-       ``test-regs``). The top-level cases keep every clear at least 2,300
+     - The specification gives the set cycle of every status bit relative to
+       its cause at the ports, so a W1C write can be placed in it from the
+       ports. Only the unit test ``test-regs`` places one there, with
+       internal probes. The top-level cases keep every clear at least 2,300
        cycles from an event.
-   * - Unstated outcomes in the specification
-     - Weakness
-     - The specification does not say what ``STATUS.ANCHORED`` reads while
-       the run is stopped, nor which error classes can see more than one
-       error in one cycle ("several errors of one class in one cycle count
-       once"), and it gives the ``irq`` delay after a status change but not
-       after a write of ``IRQ_ENABLE`` (two cycles in the RTL). No test
-       depends on these.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The
