@@ -118,6 +118,8 @@ Properties
        sets change only in a load cycle, where they take the shadow sets as
        they stood before that cycle's write, or when a start is decided,
        where they take the shadow sets as they stand in the start cycle.
+       A ``STATUS`` read never returns ANCHORED without RUNNING, and a
+       ``HOP`` read returns zero while the run is stopped.
    * - ``stream``
      - The FIFO holds whole columns plus the column being written, counted in
        beats, and the output beat counter stays aligned with them, so

@@ -9,8 +9,11 @@ module brk_regs_checker #(
 ) (
     input wire                    clk,
     input wire                    rst_n,
+    input wire [            11:0] s_apb_paddr,
     input wire                    s_apb_psel,
     input wire                    s_apb_penable,
+    input wire                    s_apb_pwrite,
+    input wire [            31:0] s_apb_prdata,
     input wire                    s_apb_pready,
     input wire                    s_apb_pslverr,
     input wire                    run,
@@ -23,6 +26,8 @@ module brk_regs_checker #(
     input wire [             3:0] irq_enable,
     input wire                    irq
 );
+
+  `include "brk_defs.vh"
 
   // Sample the reset for the disable conditions. They read rst_n after the
   // clock edge, so without this an attempt that starts in a one-cycle reset
@@ -65,6 +70,22 @@ module brk_regs_checker #(
   ))
   else $error("run started while the pipeline was busy");
 
+  // Run status of a read while the run is stopped
+  localparam RUNNING = 0;
+  localparam ANCHORED = 2;
+
+  wire read_access = s_apb_psel && s_apb_penable && !s_apb_pwrite;
+
+  a_anchored_running :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      read_access && s_apb_paddr[11:2] == REG_STATUS[11:2] |-> !s_apb_prdata[ANCHORED] || s_apb_prdata[RUNNING])
+  else $error("STATUS read %h has ANCHORED without RUNNING", $sampled(s_apb_prdata));
+
+  a_hop_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      read_access && s_apb_paddr[11:2] == REG_HOP[11:2] && !run && !run_start |-> s_apb_prdata == 32'd0)
+  else $error("HOP reads %0d while the run is stopped", $sampled(s_apb_prdata));
+
   // Hardware sets win over W1C clears
   a_err_set_wins :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) |err_event |=> (err_status & $past(
@@ -101,8 +122,11 @@ bind brk_regs brk_regs_checker #(
 ) u_brk_regs_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .s_apb_paddr  (s_apb_paddr),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_prdata (s_apb_prdata),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .run          (run),

@@ -156,6 +156,8 @@ module regs_formal #(
       if (rst_n && !access) a_pslverr_idle : assert (!pslverr);
       if (rst_n && access) a_pslverr_map : assert (pslverr == !mapped_word(paddr[11:2]));
       if (rst_n && access && !pwrite && !mapped_word(paddr[11:2])) a_unmapped_zero : assert (prdata == 32'd0);
+      if (rst_n && access && !pwrite && paddr[11:2] == REG_STATUS[11:2]) a_anchored_running : assert (!prdata[2] || prdata[0]);
+      if (rst_n && access && !pwrite && paddr[11:2] == REG_HOP[11:2] && !run && !run_start) a_hop_stopped : assert (prdata == 32'd0);
 
       if (rst_n && past_run_reg) begin
         a_irq_set_wins : assert ((u_regs.irq_status_reg & past_irq_set_reg) == past_irq_set_reg);
