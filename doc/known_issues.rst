@@ -118,7 +118,7 @@ other kind is not excused.
      - No test reaches a hop that finds both pending-hop entries taken. Its
        ``EVT_DROP`` set cycle, its count beside a record dropped in the same
        cycle and its term in the fall of ``BUSY`` after a stop are specified
-       from the RTL and not run in simulation.
+       from the RTL, and no test in ``make test`` runs them.
    * - Status clear in the cycle of a hardware set
      - Test gap
      - The specification gives the set cycle of every status bit relative to
