@@ -203,7 +203,13 @@ of ``rtl/brk_checkers.f``. It follows each channel-vector group from the
 admission of a chirp through its writes to the beamformer's sample and, at a
 hop end with a tracker run, to the tracker's reads. It asserts that a group
 is never written before the last read of the sample it held, and that every
-beamformer and tracker read finds the sample its reader works on.
+beamformer and tracker read finds the sample its reader works on. It also
+counts the work left at a stop (resolved slots, slow-time samples and hops up
+to the last record beat of their release) and the fixed tail of each unit
+after its last event. It asserts that ``STATUS.BUSY`` is low once nothing is
+left, that it never rises while the run is stopped and that a run starts with
+nothing left, which carries the rule of Busy after a stop in
+``doc/interface.rst``.
 
 The cycle watchdog stops a test that runs past ``budget`` in ``case.txt``
 (the end of the stimulus plus twice L_DEC, the stream drain and 20,000
