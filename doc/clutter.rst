@@ -13,7 +13,9 @@ Pipeline
 --------
 
 Cycle 0 is the cycle in which a point is on ``prof_*``. Every point follows
-the same schedule, so back-to-back chirps need no gap between them.
+the same schedule, so back-to-back chirps need no gap between them. The
+points of a bin come in pairs, lane a then lane b in the next cycle, and the
+background is read and written once per pair (see Memories).
 
 .. list-table::
    :header-rows: 1
@@ -24,9 +26,10 @@ the same schedule, so back-to-back chirps need no gap between them.
      - Parameters of the chirp taken at its first point, address
        channel x B + bin formed
    * - 1
-     - Background read (skipped on a seed chirp)
+     - Background word of the bin read at lane a (skipped on a seed chirp)
    * - 3
-     - e = x - floor(G / 1024) and (1024 x - G) / 16
+     - e = x - floor(G / 1024) and (1024 x - G) / 16, lane a from the word
+       read two cycles before, lane b from the same word one cycle later
    * - 4
      - Saturation of y and the shift by s - 4
    * - 5
@@ -35,7 +38,8 @@ the same schedule, so back-to-back chirps need no gap between them.
    * - 6
      - High 17 bits of the new background; ``chirp_done`` for the last point
    * - 7
-     - Background write
+     - Background word write at lane b, with the new background of both
+       lanes, or in cycle 8 if a read takes the port
    * - 10
      - Hop-power read for the pair (skipped for frame 0 of a hop's first
        complete chirp)
@@ -45,11 +49,81 @@ the same schedule, so back-to-back chirps need no gap between them.
 The last channel-vector write of a chirp comes 5 cycles after its last
 ``prof_*`` point. This is the clutter filter's share of K_CLUT.
 
-Each background address is read once per chirp and written 6 cycles later,
-and every chirp takes 2N cycles, so the pipeline needs no bypass. The bound
-checker asserts that no address is read again before its write. The hop-power
-pipeline reads a bin on the cycle of lane b and writes it 5 cycles later, and
-the same bin comes back only N cycles later.
+The hop-power pipeline reads a bin on the cycle of lane b and writes it 5
+cycles later, and the same bin comes back only N cycles later.
+
+Memories
+--------
+
+The unit holds three stores. Each is mapped by the RAM wrappers to the ASAP7
+macros below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Word
+     - Ports
+     - Small build
+     - Large build
+   * - Background
+     - Both lanes of one bin and frame, 4 x 34 bits, at address
+       (channel / 2) x B + bin
+     - One port
+     - 256 words, 4 x 256x34 RAM
+     - 1,024 words, 16 x 256x34 RAM
+   * - Channel vectors
+     - One y, 48 bits, at address channel x B + bin
+     - One port
+     - 512 words, 2 x 256x64 RAM
+     - 2,048 words, 8 x 256x64 RAM
+   * - Hop power
+     - One P(r), 56 bits, one bank per hop parity
+     - One read, one write
+     - 2 x 128 words, 2 x 128x64 register files
+     - 2 x 256 words, 4 x 128x64 register files
+
+*Background.* A point needs one background read and one write, so a single
+port cannot serve one point a cycle with one entry per word. A word therefore
+holds the two lanes of a bin, which arrive in consecutive cycles. The word is
+read once at lane a (cycle 1), and lane b takes its half from the RAM output
+one cycle after lane a, before the next read can reach that output. Lane a's
+new background waits one cycle in a register, and the word is written once
+at lane b's cycle 7 with both lanes. A pair thus needs one read and one
+write in its two cycles.
+
+Reads come only at lane a, and lane b always follows lane a, so two reads
+never fall in consecutive cycles. A write that meets a read waits in a
+one-word holding register and is written in the next cycle, in which no read
+can come. The next write of the unit is at least two cycles behind, so the
+register never holds two words. Within a chirp, and across back-to-back
+chirps, reads fall in every other cycle and writes in the cycles between, so
+a write meets a read only when a chirp starts an odd number of cycles after
+the previous one ended.
+
+Each word is read once per chirp of its TX, at least 2N cycles apart, and is
+written 7 or 8 cycles after its read, so no word is read again before its
+update is written, and the store needs no bypass. A seed chirp writes its
+words without reading them.
+
+*Gap chirps.* A gap has no points, so it reads and writes no background. The
+next complete chirp of the TX updates the background that the last complete
+chirp left.
+
+*Reset and run start.* A reset clears the pipeline and the holding register,
+so the updates in flight are dropped and their words keep an older value.
+The reset also clears the seed flags, so the first complete chirp of each TX
+after it is a seed chirp, which writes every word of its TX without reading
+it. A stale word is therefore never read. A run start clears the seed
+flags as well but does not clear the pipeline. The updates in flight are
+still written, ahead of the seed chirp's writes of the same words, because
+words are written in the order of their points.
+
+*Channel vectors.* The store is written at cycle 5 of each point and read by
+the beamformer and the tracker. The channel-vector group of a TX is written
+only after the release of the slow-time sample that held it, and the readers
+read a sample only while it holds its groups, so reads and writes never meet
+(see Read ports). A write takes the port if they do.
 
 Arithmetic splits
 -----------------
@@ -98,7 +172,8 @@ Read ports
    * - ``bf_cv_rd_*``, ``trk_cv_rd_*``
      - 2 cycles
      - Never both in one cycle; the beamformer's request takes the port if
-       they meet
+       they meet. Never in a cycle with a channel-vector write, which the
+       group ownership of the specification ensures
    * - ``hp_rd_*``
      - 2 cycles
      - Only the bank not being summed, which ``hp_bank_busy`` guarantees
