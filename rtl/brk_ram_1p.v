@@ -28,7 +28,8 @@ module brk_ram_1p #(
   localparam KIND_128X64 = 2;
   localparam KIND_2048X39 = 3;
   localparam KIND_32X46 = 4;
-  localparam NUM_KINDS = KIND_32X46 + 1;
+  localparam KIND_256X34 = 5;
+  localparam NUM_KINDS = KIND_256X34 + 1;
 
   function integer kind_depth;
     input integer kind;
@@ -38,7 +39,8 @@ module brk_ram_1p #(
         KIND_256X32:  kind_depth = 256;
         KIND_128X64:  kind_depth = 128;
         KIND_2048X39: kind_depth = 2048;
-        default:      kind_depth = 32;
+        KIND_32X46:   kind_depth = 32;
+        default:      kind_depth = 256;
       endcase
     end
   endfunction
@@ -51,7 +53,8 @@ module brk_ram_1p #(
         KIND_256X32:  kind_width = 32;
         KIND_128X64:  kind_width = 64;
         KIND_2048X39: kind_width = 39;
-        default:      kind_width = 46;
+        KIND_32X46:   kind_width = 46;
+        default:      kind_width = 34;
       endcase
     end
   endfunction
@@ -65,7 +68,8 @@ module brk_ram_1p #(
         KIND_256X32:  kind_area = 569;
         KIND_128X64:  kind_area = 530;
         KIND_2048X39: kind_area = 4151;
-        default:      kind_area = 153;
+        KIND_32X46:   kind_area = 153;
+        default:      kind_area = 595;
       endcase
     end
   endfunction
@@ -184,8 +188,17 @@ module brk_ram_1p #(
                 .wd_in  (wd),
                 .rd_out (rd)
             );
-          end else begin : g_32x46
+          end else if (KIND == KIND_32X46) begin : g_32x46
             fakeram_32x46 u_macro (
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (we),
+                .addr_in(word),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end else begin : g_256x34
+            fakeram7_256x34 u_macro (
                 .clk    (clk),
                 .ce_in  (ce),
                 .we_in  (we),
