@@ -55,6 +55,11 @@ module brk_clutter #(
   localparam DIFF_LOW_W = BG_FRAC - SHIFT_MIN;
   localparam ERR_W = PROF_W + 1;
 
+  // Background words hold both lanes of a bin
+  localparam WORD_AW = CV_AW - 1;
+  localparam WORD_W = 4 * BG_W;
+  localparam WORD_DEPTH = NUM_CH * NUM_BINS / 2;
+
   // Per-chirp parameters, in admission order
   localparam PF_SHIFT_LSB = 0;
   localparam PF_TX = SHIFT_W;
@@ -163,10 +168,12 @@ module brk_clutter #(
   reg  [  PARAM_PTR_W:0] param_count_reg;
   reg  [       PF_W-1:0] chirp_param_reg;
   wire                   chirp_start;
+  wire [       PF_W-1:0] head_param;
   wire [       PF_W-1:0] point_param;
 
   assign chirp_start = prof_valid & prof_first & ~prof_frame;
-  assign point_param = chirp_start ? param_mem[param_rd_ptr_reg] : chirp_param_reg;
+  assign head_param  = param_mem[param_rd_ptr_reg];
+  assign point_param = chirp_start ? head_param : chirp_param_reg;
 
   always @(posedge clk) begin
     if (param_push) param_mem[param_wr_ptr_reg] <= push_param;
@@ -210,16 +217,24 @@ module brk_clutter #(
     prof_bin
   };
 
-  // Input register and background read
+  // Word of the point's bin: the lane bit of the address dropped
+  wire [WORD_AW-1:0] point_word;
+
+  assign point_word = {point_tag[TG_ADDR_LSB+BIN_W+1+:CH_W-1], point_tag[TG_ADDR_LSB+:BIN_W]};
+
+  // Input register and background read at lane a
   reg                in_valid_reg;
   reg [   TAG_W-1:0] in_tag_reg;
   reg [2*PROF_W-1:0] in_x_reg;
+  reg                bg_rd_en_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
+      bg_rd_en_reg <= 1'b0;
     end else begin
       in_valid_reg <= prof_valid;
+      bg_rd_en_reg <= prof_valid & ~prof_lane & ~point_param[PF_SEED];
     end
   end
 
@@ -227,37 +242,41 @@ module brk_clutter #(
   // the address pins of every background macro. The keep attribute stops
   // synthesis from joining them with the equal tag registers.
   (* keep *)
-  reg [CV_AW-1:0] bg_rd_addr_reg;
+  reg [WORD_AW-1:0] bg_rd_addr_reg;
   (* keep *)
-  reg [CV_AW-1:0] bg_wr_addr_reg;
+  reg [WORD_AW-1:0] bg_wr_addr_reg;
 
   always @(posedge clk) begin
     in_tag_reg     <= point_tag;
     in_x_reg       <= prof_data;
-    bg_rd_addr_reg <= point_tag[TG_ADDR_LSB+:CV_AW];
+    bg_rd_addr_reg <= point_word;
   end
 
-  wire              bg_rd_en;
-  wire [ CV_AW-1:0] bg_rd_addr;
-  wire [2*BG_W-1:0] bg_rd_data;
-  wire              bg_wr_en;
-  wire [ CV_AW-1:0] bg_wr_addr;
-  wire [2*BG_W-1:0] bg_wr_data;
+  wire               bg_rd_en;
+  wire [WORD_AW-1:0] bg_rd_addr;
+  wire [ WORD_W-1:0] bg_rd_data;
+  wire               bg_wr_en;
+  wire [WORD_AW-1:0] bg_wr_addr;
+  wire [ WORD_W-1:0] bg_wr_data;
+  wire               bg_hold_valid;
 
-  assign bg_rd_en   = in_valid_reg & ~in_tag_reg[TG_SEED];
+  assign bg_rd_en   = bg_rd_en_reg;
   assign bg_rd_addr = bg_rd_addr_reg;
 
-  brk_ram_1r1w #(
-      .DEPTH(NUM_CH * NUM_BINS),
-      .WIDTH(2 * BG_W)
+  brk_clutter_background #(
+      .DEPTH (WORD_DEPTH),
+      .ADDR_W(WORD_AW),
+      .WORD_W(WORD_W)
   ) u_background (
-      .clk    (clk),
-      .wr_en  (bg_wr_en),
-      .wr_addr(bg_wr_addr),
-      .wr_data(bg_wr_data),
-      .rd_en  (bg_rd_en),
-      .rd_addr(bg_rd_addr),
-      .rd_data(bg_rd_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (bg_rd_en),
+      .rd_addr   (bg_rd_addr),
+      .rd_data   (bg_rd_data),
+      .wr_en     (bg_wr_en),
+      .wr_addr   (bg_wr_addr),
+      .wr_data   (bg_wr_data),
+      .hold_valid(bg_hold_valid)
   );
 
   // Wait for the background
@@ -285,6 +304,13 @@ module brk_clutter #(
     wait2_x_reg   <= wait1_x_reg;
   end
 
+  // Lane b takes its half of the word one cycle after lane a. The RAM output
+  // still holds the word then, because a read issued with lane b's own cycle
+  // 1 lands one cycle later.
+  wire [2*BG_W-1:0] bg_lane;
+
+  assign bg_lane = wait2_tag_reg[TG_LANE] ? bg_rd_data[2*BG_W+:2*BG_W] : bg_rd_data[0+:2*BG_W];
+
   // Difference stage: e = x - floor(G / 1024) and (1024 x - G) / 16
   reg                 diff_valid_reg;
   reg  [   TAG_W-1:0] diff_tag_reg;
@@ -300,7 +326,7 @@ module brk_clutter #(
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_diff
       wire [PROF_W-1:0] x = wait2_x_reg[part*PROF_W+:PROF_W];
-      wire [BG_W-1:0] bg = bg_rd_data[part*BG_W+:BG_W];
+      wire [BG_W-1:0] bg = bg_lane[part*BG_W+:BG_W];
       wire [BG_HIGH_W-1:0] bg_high = bg[BG_W-1:BG_FRAC];
       wire [BG_FRAC-1:0] bg_frac = bg[BG_FRAC-1:0];
       wire frac_borrow = |bg_frac;
@@ -380,13 +406,16 @@ module brk_clutter #(
   localparam BG_TOP_W = BG_W - BG_SPLIT;
 
   reg                   upd1_valid_reg;
-  reg  [     CV_AW-1:0] upd1_addr_reg;
+  reg                   upd1_lane_reg;
+  reg  [   WORD_AW-1:0] upd1_addr_reg;
   reg  [2*BG_SPLIT-1:0] upd1_low_reg;
   reg  [           1:0] upd1_carry_reg;
   reg  [2*BG_TOP_W-1:0] upd1_bg_top_reg;
   reg  [2*BG_TOP_W-1:0] upd1_step_top_reg;
   reg                   upd2_valid_reg;
+  reg                   upd2_lane_reg;
   reg  [    2*BG_W-1:0] upd2_bg_reg;
+  reg  [    2*BG_W-1:0] lane_a_bg_reg;
 
   wire [2*BG_SPLIT-1:0] upd1_low_next;
   wire [           1:0] upd1_carry_next;
@@ -421,36 +450,46 @@ module brk_clutter #(
   end
 
   always @(posedge clk) begin
-    upd1_addr_reg     <= out_tag_reg[TG_ADDR_LSB+:CV_AW];
-    upd1_low_reg      <= upd1_low_next;
-    upd1_carry_reg    <= upd1_carry_next;
-    upd1_bg_top_reg   <= {out_bg_reg[BG_W+BG_SPLIT+:BG_TOP_W], out_bg_reg[BG_SPLIT+:BG_TOP_W]};
+    upd1_lane_reg <= out_tag_reg[TG_LANE];
+    upd1_addr_reg <= {out_tag_reg[TG_ADDR_LSB+BIN_W+1+:CH_W-1], out_tag_reg[TG_ADDR_LSB+:BIN_W]};
+    upd1_low_reg <= upd1_low_next;
+    upd1_carry_reg <= upd1_carry_next;
+    upd1_bg_top_reg <= {out_bg_reg[BG_W+BG_SPLIT+:BG_TOP_W], out_bg_reg[BG_SPLIT+:BG_TOP_W]};
     upd1_step_top_reg <= upd1_step_top_next;
-    bg_wr_addr_reg    <= upd1_addr_reg;
-    upd2_bg_reg       <= upd2_bg_next;
+    upd2_lane_reg <= upd1_lane_reg;
+    bg_wr_addr_reg <= upd1_addr_reg;
+    upd2_bg_reg <= upd2_bg_next;
   end
 
-  assign bg_wr_en   = upd2_valid_reg;
-  assign bg_wr_addr = bg_wr_addr_reg;
-  assign bg_wr_data = upd2_bg_reg;
+  // Hold lane a's new background for the word write at lane b
+  always @(posedge clk) begin
+    if (upd2_valid_reg & ~upd2_lane_reg) lane_a_bg_reg <= upd2_bg_reg;
+  end
 
-  // Channel-vector memory, read by the beamformer and the tracker
+  assign bg_wr_en   = upd2_valid_reg & upd2_lane_reg;
+  assign bg_wr_addr = bg_wr_addr_reg;
+  assign bg_wr_data = {upd2_bg_reg, lane_a_bg_reg};
+
+  // Channel-vector memory, read by the beamformer and the tracker. The group
+  // ownership keeps their reads out of the write cycles, so the one port
+  // serves both; a write would take it.
   wire             cv_rd_en = bf_cv_rd_en | trk_cv_rd_en;
   wire [CV_AW-1:0] cv_rd_addr = bf_cv_rd_en ? bf_cv_rd_addr : trk_cv_rd_addr;
 
   wire             cv_wr_en = out_valid_reg;
   wire [CV_AW-1:0] cv_wr_addr = out_tag_reg[TG_ADDR_LSB+:CV_AW];
+  wire             cv_port_en = cv_wr_en | cv_rd_en;
+  wire [CV_AW-1:0] cv_port_addr = cv_wr_en ? cv_wr_addr : cv_rd_addr;
 
-  brk_ram_1r1w #(
+  brk_ram_1p #(
       .DEPTH(NUM_CH * NUM_BINS),
       .WIDTH(2 * PROF_W)
   ) u_channel_vectors (
       .clk    (clk),
-      .wr_en  (cv_wr_en),
-      .wr_addr(cv_wr_addr),
+      .en     (cv_port_en),
+      .we     (cv_wr_en),
+      .addr   (cv_port_addr),
       .wr_data(out_y_reg),
-      .rd_en  (cv_rd_en),
-      .rd_addr(cv_rd_addr),
       .rd_data(cv_rd_data)
   );
 
@@ -586,7 +625,7 @@ module brk_clutter #(
   assign hp_done_last_gap = hp_last_gap_reg;
 
   assign busy = head_valid | in_valid_reg | wait1_valid_reg | wait2_valid_reg | diff_valid_reg |
-      out_valid_reg | upd1_valid_reg | upd2_valid_reg | power_busy | tail_count_reg |
+      out_valid_reg | upd1_valid_reg | upd2_valid_reg | bg_hold_valid | power_busy | tail_count_reg |
       hp_pending_reg | done_valid_reg | hp_done_reg;
 
 endmodule

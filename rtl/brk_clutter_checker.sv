@@ -21,6 +21,7 @@ module brk_clutter_checker #(
     input wire [                                     2:0] param_count_reg,
     input wire                                            prof_valid,
     input wire                                            prof_lane,
+    input wire                                            prof_frame,
     input wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] prof_bin,
     input wire                                            bf_cv_rd_en,
     input wire                                            trk_cv_rd_en,
@@ -29,10 +30,13 @@ module brk_clutter_checker #(
     input wire                                            obs_cv_valid,
     input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] obs_cv_addr,
     input wire [                    `BRK_PROF_DATA_W-1:0] obs_cv_data,
+    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-2:0] point_word,
     input wire                                            bg_rd_en,
-    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] bg_rd_addr,
     input wire                                            bg_wr_en,
-    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] bg_wr_addr,
+    input wire                                            bg_port_en,
+    input wire                                            bg_port_we,
+    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-2:0] bg_port_addr,
+    input wire                                            bg_hold_valid,
     input wire                                            power_rd_en,
     input wire                                            power_rd_bank,
     input wire                                            hp_rd_en,
@@ -61,7 +65,9 @@ module brk_clutter_checker #(
   localparam CV_AW = $clog2(2 * NUM_TX * SAMPLES_PER_RAMP);
   localparam DESC_DEPTH = 8;
   localparam PARAM_DEPTH = 4;
-  localparam RMW_SPAN = 6;
+  localparam WORD_AW = CV_AW - 1;
+  localparam WORDS = 1 << WORD_AW;
+  localparam WRITE_AGE_MAX = 9;
   localparam DESC_GAP = 37;
   localparam DESC_ALPHA_LSB = 45;
   localparam DESC_LAST = 50;
@@ -98,8 +104,7 @@ module brk_clutter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(bf_cv_rd_en && trk_cv_rd_en));
 
   channel_vector_no_read_during_write :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      !(cv_rd_en && obs_cv_valid && cv_rd_addr == obs_cv_addr));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(cv_rd_en && obs_cv_valid));
 
   hop_power_bank_not_shared :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
@@ -109,33 +114,60 @@ module brk_clutter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(hp_rd_en && obs_hp_valid && hp_rd_bank == obs_hp_bank && hp_rd_addr == obs_hp_addr));
 
-  // Background read-modify-write: no address is read again before its write
-  reg [CV_AW-1:0] rmw_addr[0:RMW_SPAN-1];
-  reg [RMW_SPAN-1:0] rmw_valid;
-  integer index;
+  // Points come in pairs, lane b in the cycle after lane a
+  lane_b_follows_lane_a :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      prof_valid && !prof_lane |=>
+      prof_valid && prof_lane && prof_bin == $past(prof_bin) && prof_frame == $past(prof_frame));
 
-  always @(posedge clk) begin
+  lane_b_after_lane_a :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      prof_valid && prof_lane |-> $past(prof_valid && !prof_lane));
+
+  // Background schedule: each pair's word is taken at lane a, read in the
+  // next cycle unless seeded, and written exactly once within nine cycles
+  // before the word is taken again
+  logic              [WORDS-1:0] pending;
+  int unsigned                   taken_at                                                    [WORDS];
+  int unsigned                   now;
+  wire                           pair_taken = prof_valid && !prof_lane;
+  wire                           port_read = bg_port_en && !bg_port_we;
+  wire                           port_write = bg_port_en && bg_port_we;
+
+  always_ff @(posedge clk) begin
+    now <= now + 1;
     if (!rst_n) begin
-      rmw_valid <= {RMW_SPAN{1'b0}};
+      pending <= '0;
     end else begin
-      rmw_valid <= {rmw_valid[RMW_SPAN-2:0], bg_rd_en};
+      if (port_write) pending[bg_port_addr] <= 1'b0;
+      if (pair_taken) begin
+        pending[point_word]  <= 1'b1;
+        taken_at[point_word] <= now;
+      end
     end
-    rmw_addr[0] <= bg_rd_addr;
-    for (index = 1; index < RMW_SPAN; index = index + 1) rmw_addr[index] <= rmw_addr[index-1];
   end
 
-  generate
-    genvar stage;
-    for (stage = 0; stage < RMW_SPAN; stage = stage + 1) begin : g_rmw
-      background_no_hazard :
-      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-          bg_rd_en && rmw_valid[stage] |-> bg_rd_addr != rmw_addr[stage]);
-    end
-  endgenerate
-
-  background_no_read_during_write :
+  background_read_of_taken_pair :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      !(bg_rd_en && bg_wr_en && bg_rd_addr == bg_wr_addr));
+      port_read |-> pending[bg_port_addr] && taken_at[bg_port_addr] == now - 1);
+
+  background_write_of_pending_word :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      port_write |-> pending[bg_port_addr] && now - taken_at[bg_port_addr] <= WRITE_AGE_MAX);
+
+  background_update_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      pair_taken |-> !pending[point_word] || (port_write && bg_port_addr == point_word));
+
+  background_written_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !busy |-> pending == '0);
+
+  background_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) bg_rd_en |=> !bg_rd_en);
+
+  background_hold_drains :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      bg_hold_valid |-> !bg_rd_en && !bg_wr_en);
 
   // Hop done bookkeeping
   one_hop_done_pending :
@@ -173,6 +205,7 @@ bind brk_clutter brk_clutter_checker #(
     .param_count_reg(param_count_reg),
     .prof_valid     (prof_valid),
     .prof_lane      (prof_lane),
+    .prof_frame     (prof_frame),
     .prof_bin       (prof_bin),
     .bf_cv_rd_en    (bf_cv_rd_en),
     .trk_cv_rd_en   (trk_cv_rd_en),
@@ -181,10 +214,13 @@ bind brk_clutter brk_clutter_checker #(
     .obs_cv_valid   (cv_wr_en),
     .obs_cv_addr    (cv_wr_addr),
     .obs_cv_data    (out_y_reg),
+    .point_word     (point_word),
     .bg_rd_en       (bg_rd_en),
-    .bg_rd_addr     (bg_rd_addr),
     .bg_wr_en       (bg_wr_en),
-    .bg_wr_addr     (bg_wr_addr),
+    .bg_port_en     (u_background.port_en),
+    .bg_port_we     (u_background.port_we),
+    .bg_port_addr   (u_background.port_addr),
+    .bg_hold_valid  (bg_hold_valid),
     .power_rd_en    (power_rd_en),
     .power_rd_bank  (power_rd_bank),
     .hp_rd_en       (hp_rd_en),
