@@ -254,7 +254,8 @@ module tb_clutter #(
   endfunction
 
   // Build the slots of a run of some hops; gap_rate in percent
-  task automatic add_run(input int hops, input int gap_rate, input int forced_gap_slot);
+  task automatic add_run(input int hops, input int gap_rate, input int forced_gap_slot,
+                         input bit every_tx_first = 1'b0);
     bit gap_of[$];
     int total;
     total = hops * R;
@@ -262,6 +263,8 @@ module tb_clutter #(
     if (forced_gap_slot >= 0) gap_of[forced_gap_slot] = 1'b1;
     // Keep slot 0 complete so that the seed is exercised at once
     gap_of[0] = 1'b0;
+    // Or one complete chirp of every TX, so that every background word is seeded again
+    if (every_tx_first) for (int k = 0; k < NUM_TX; k++) gap_of[k] = 1'b0;
     for (int k = 0; k < total; k++) begin
       slot_t slot;
       int hop, sample, tx, shift;
@@ -300,6 +303,7 @@ module tb_clutter #(
   int chirps_admitted = 0;
   int chirps_started = 0;
   int admitted_slot[$];
+  bit gap_sweep = 1'b0;
 
   task automatic send_descriptors(input int first_slot, input int end_slot);
     for (int k = first_slot; k < end_slot; k++) begin
@@ -332,8 +336,11 @@ module tb_clutter #(
       tx = NUM_TX == 2 ? int'(desc[DESC_TX]) : 0;
       hop = int'(desc[31:0]);
       shift = int'(desc[DESC_ALPHA_LSB+:4]);
-      // Leave the data back to back with the previous chirp about a third of the time
-      if ($urandom_range(0, 2) != 0) repeat ($urandom_range(1, 40)) @(negedge clk);
+      // Leave the data back to back with the previous chirp about a third of the
+      // time, or step the gap through 0 to 9 cycles so that background writes
+      // meet the reads of the next chirp at both parities
+      if (gap_sweep) repeat (j % 10) @(negedge clk);
+      else if ($urandom_range(0, 2) != 0) repeat ($urandom_range(1, 40)) @(negedge clk);
       model_chirp_start(tx, hop, seed, fresh);
       chirps_started++;
       for (int frame = 0; frame < 2; frame++) begin
@@ -442,6 +449,13 @@ module tb_clutter #(
     end
   end
 
+  // Background writes that waited one cycle for a read
+  int held_writes = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_background.hold_valid) held_writes++;
+  end
+
   // Hop done, then read the finished bank back through the tracker's port
   hp_done_t hp_done_seen[$];
 
@@ -537,6 +551,72 @@ module tb_clutter #(
            "channel-vector read of address %0d: %h, expected %h", addr, cv_rd_data, expected));
   endtask
 
+  // Drive the points of one chirp; stop_after below 2N cuts it short
+  task automatic drive_chirp(input int tx, input int hop, input int shift, input int style,
+                             input int stop_after);
+    bit seed, fresh;
+    int point;
+    model_chirp_start(tx, hop, seed, fresh);
+    point = 0;
+    for (int frame = 0; frame < 2; frame++) begin
+      for (int bin = 0; bin < B; bin++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          logic [47:0] x;
+          if (point == stop_after) return;
+          x = {draw_part(style), draw_part(style)};
+          prof_valid = 1'b1;
+          prof_data = x;
+          prof_bin = BIN_W'(bin);
+          prof_lane = lane[0];
+          prof_frame = frame[0];
+          prof_first = (bin == 0) && (lane == 0);
+          prof_last = (bin == B - 1) && (lane == 1);
+          model_point(tx, shift, seed, fresh, hop, frame, lane, bin, x);
+          if (frame == 1 && bin == B - 1 && lane == 1) chirp_end_cycle.push_back(cycle);
+          @(negedge clk);
+          prof_valid = 1'b0;
+          prof_first = 1'b0;
+          prof_last  = 1'b0;
+          point++;
+        end
+      end
+    end
+  endtask
+
+  // A seed chirp of TX 0, then a reset in the middle of the next one, while
+  // background reads and writes are in flight
+  task automatic reset_mid_chirp();
+    logic [51:0] desc;
+    int stop_after;
+    start_run();
+    desc = make_desc(0, 0, 0, 1'b0, 5, 1'b1, 1'b0, 1'b0);
+    done_expect.push_back(desc);
+    for (int k = 0; k < 2; k++) begin
+      desc_valid = 1'b1;
+      desc_data  = desc;
+      @(negedge clk);
+      desc_valid = 1'b0;
+      desc[DESC_SAMPLE_LSB+:4] = 4'd1;
+      desc[DESC_FIRST] = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    drive_chirp(0, 0, 5, 3, 2 * N);
+    stop_after = $urandom_range(16, 2 * N - 16);
+    drive_chirp(0, 0, 5, 3, stop_after);
+    $display("reset after %0d points of the second chirp, at cycle %0d", stop_after, cycle);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // Forget the cut chirp: its writes, its done and the model's state
+    cv_expect.delete();
+    hp_expect.delete();
+    done_expect.delete();
+    chirp_end_cycle.delete();
+    chirps_done = desc_sent;
+    @(negedge clk);
+    if (busy !== 1'b0) fail("busy after the reset in mid-chirp");
+  endtask
+
   task automatic start_run();
     @(negedge clk);
     run_start = 1'b1;
@@ -574,6 +654,10 @@ module tb_clutter #(
     add_run(3, 25, R);
     // Run 2: one hop, few gaps
     add_run(1, 10, -1);
+    // Run 3: two hops, gaps between the chirps stepped through 0 to 9 cycles
+    add_run(2, 10, -1);
+    // Run 4, after a reset in mid-chirp: one hop that seeds every TX again
+    add_run(1, 10, -1, 1'b1);
 
     run_first = 0;
     for (int run = 0; run < run_slots_end.size(); run++) begin
@@ -581,6 +665,8 @@ module tb_clutter #(
       run_end  = run_slots_end[run];
       complete = 0;
       for (int k = run_first; k < run_end; k++) complete += slots[k].gap ? 0 : 1;
+      gap_sweep = run == 2;
+      if (run == 3) reset_mid_chirp();
       $display("run %0d: %0d slots, %0d complete chirps", run, run_end - run_first, complete);
       start_run();
       expect_done(run_first, run_end);
@@ -605,6 +691,8 @@ module tb_clutter #(
     if (hp_done_expect.size() != 0) fail("hop-power dones missing");
     if (saturated == 0) fail("no output was saturated");
     if (gaps_behind == 0) fail("no gap descriptor queued behind a complete chirp");
+    if (held_writes == 0) fail("no background write waited for a read");
+    $display("%0d background writes waited one cycle for a read", held_writes);
     $display("%0d gap descriptors queued behind a complete chirp", gaps_behind);
     $display("%0d channel-vector writes, %0d hop-power writes, %0d saturated points", cv_writes,
              hp_writes, saturated);
