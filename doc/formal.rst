@@ -11,8 +11,8 @@ internal invariants that induction needs, so every proof but one is unbounded
 (k-induction). The beamformer proof is a bounded model check from reset.
 
 Run every proof with ``make formal``, or one of them with ``make formal-fifo``,
-``formal-event``, ``formal-regs``, ``formal-stream``, ``formal-ingest`` or
-``formal-bf``. A proof passes only when the prover reports PASS. A failed
+``formal-event``, ``formal-regs``, ``formal-stream``, ``formal-ingest``,
+``formal-clutter`` or ``formal-bf``. A proof passes only when the prover reports PASS. A failed
 induction step, an undecided proof, a missing prover or a run that leaves no
 log fails the target. Each task writes its log and any counterexample trace to
 ``build/formal/<proof>_<task>/`` (``logfile.txt`` names the trace file).
@@ -69,6 +69,11 @@ with other jobs. The depth is the length of the induction in cycles, or for
        and energy codes cut
      - 4
      - 1 s and 1 s
+   * - ``clutter``, tasks ``small`` and ``large``
+     - ``brk_clutter``, both builds, the parameter FIFO output and the
+       background read data cut
+     - 16
+     - 2 s and 2 s
    * - ``bf``, task ``bmc``
      - ``brk_bf``, small build, multiply-accumulate results and coefficients
        cut to free values
@@ -155,6 +160,14 @@ Properties
        column's ``col_done_valid``, within the reader contract of ``stft``.
        With the ``stft`` proof this shows that a bank is never written while
        it is read and that each column is read once.
+   * - ``clutter``
+     - For a background word chosen by the prover, the one-port store is read
+       only in the cycle after the word's lane-a point is taken, so never
+       before the previous update of the word is written. Each update taken
+       is written exactly once, within nine cycles of its point, and before
+       the word is taken again, so none is lost or applied twice. Any chirp
+       may be a seed chirp of either TX, and resets and run starts come at
+       any time, in mid-chirp as well.
    * - ``bf``
      - Within 110 cycles of reset, which holds the first slow-time sample
        (it ends at cycle 106 at the earliest), each slot's ring is written
@@ -192,6 +205,11 @@ it.
      - The column engine sends bins in frames of 128 from reset, with any
        gaps, and pulses ``col_done_valid`` in the cycle after the last bin of
        each frame (proved for ``brk_stft`` by the ``stft`` proof).
+   * - ``clutter``
+     - Each chirp is 2N points in the order of the range transform, lane a
+       then lane b of each bin, bins in order, frame 0 then frame 1, with no
+       gap inside a chirp and any gap between chirps. The lane order is
+       asserted in simulation by the checker of ``brk_clutter``.
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
        starts it.
@@ -227,7 +245,9 @@ as concurrent assertions in the bound checkers ``rtl/brk_feat_checker.sv``
 (a scoreboard of the words written to the FIFO's RAM against every beat, and
 the release deadline of each column) and ``rtl/brk_stft_checker.sv`` (no bin
 into a bank that holds a finished column or is read), so they run in every
-unit and top-level test that compiles the checkers.
+unit and top-level test that compiles the checkers. The ``clutter`` schedule
+properties are written again in ``rtl/brk_clutter_checker.sv`` for every
+background word at once.
 
 Not proved
 ----------

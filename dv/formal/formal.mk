@@ -1,7 +1,7 @@
 # Formal proofs
 
 FORMAL_DIR    = $(abspath $(BUILD_DIR))/formal
-FORMAL_PROOFS = fifo event regs stream ingest bf stft feat
+FORMAL_PROOFS = fifo event regs stream ingest bf stft feat clutter
 
 # Tasks of each proof, empty for a proof without tasks
 FORMAL_TASKS_fifo   = flops3 flops4 ram
@@ -12,6 +12,7 @@ FORMAL_TASKS_ingest = small large
 FORMAL_TASKS_bf     = bmc cover
 FORMAL_TASKS_stft   = small large
 FORMAL_TASKS_feat   = small large
+FORMAL_TASKS_clutter = small large
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

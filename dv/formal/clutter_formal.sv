@@ -1,0 +1,145 @@
+// Clutter background schedule formal harness
+
+`include "brk_widths.vh"
+
+module clutter_formal #(
+    parameter NUM_TX           = 1,
+    parameter SAMPLES_PER_RAMP = 256,
+    parameter NUM_SLOTS        = 2
+) (
+    input wire                                            clk,
+    input wire                                            rst_n,
+    input wire                                            run_start,
+    input wire                                            chirp_go,
+    input wire [                    `BRK_PROF_DATA_W-1:0] prof_data,
+    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-2:0] watch_word
+);
+
+  `include "brk_defs.vh"
+  `include "brk_params.vh"
+
+  localparam POINT_W = LOG2_N + 1;
+  localparam WORD_AW = CV_AW - 1;
+  localparam [POINT_W-1:0] LAST_POINT = {POINT_W{1'b1}};
+  localparam [3:0] WRITE_AGE_MAX = 4'd8;
+
+  // Start in reset
+  reg init_reg = 1'b1;
+  always @(posedge clk) init_reg <= 1'b0;
+  always @(*) if (init_reg) assume (!rst_n);
+
+  // Chirps of 2N points in the order of the range transform: lane a and b of
+  // each bin, bins in order, frame 0 then frame 1, with any gap between chirps
+  reg               active_reg;
+  reg [POINT_W-1:0] point_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= 1'b0;
+      point_reg  <= {POINT_W{1'b0}};
+    end else if (active_reg) begin
+      point_reg <= point_reg + 1'b1;
+      if (point_reg == LAST_POINT) active_reg <= chirp_go;
+    end else begin
+      active_reg <= chirp_go;
+    end
+  end
+
+  wire             prof_valid = active_reg;
+  wire             prof_lane = point_reg[0];
+  wire [BIN_W-1:0] prof_bin = point_reg[BIN_W:1];
+  wire             prof_frame = point_reg[POINT_W-1];
+  wire             prof_first = point_reg[POINT_W-2:0] == {(POINT_W - 1) {1'b0}};
+  wire             prof_last = point_reg[POINT_W-2:0] == {(POINT_W - 1) {1'b1}};
+
+  brk_clutter #(
+      .NUM_TX          (NUM_TX),
+      .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
+      .NUM_SLOTS       (NUM_SLOTS)
+  ) u_clutter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run_start       (run_start),
+      .desc_valid      (1'b0),
+      .desc_data       ({DESC_W{1'b0}}),
+      .prof_valid      (prof_valid),
+      .prof_data       (prof_data),
+      .prof_bin        (prof_bin),
+      .prof_lane       (prof_lane),
+      .prof_frame      (prof_frame),
+      .prof_first      (prof_first),
+      .prof_last       (prof_last),
+      .chirp_done_valid(),
+      .chirp_done_desc (),
+      .bf_cv_rd_en     (1'b0),
+      .bf_cv_rd_addr   ({CV_AW{1'b0}}),
+      .trk_cv_rd_en    (1'b0),
+      .trk_cv_rd_addr  ({CV_AW{1'b0}}),
+      .cv_rd_data      (),
+      .hp_rd_en        (1'b0),
+      .hp_rd_bank      (1'b0),
+      .hp_rd_addr      ({BIN_W{1'b0}}),
+      .hp_rd_data      (),
+      .hp_done_valid   (),
+      .hp_done_hop     (),
+      .hp_done_last_gap(),
+      .busy            ()
+  );
+
+  // The chirp's TX and seed flag come from the parameter FIFO, cut free in
+  // the sby script, so every chirp may take any TX and be a seed chirp
+  wire               chirp_tx = u_clutter.point_param[u_clutter.PF_TX];
+  wire [WORD_AW-1:0] pair_word;
+
+  generate
+    if (NUM_TX == 2) begin : g_two_tx
+      assign pair_word = {chirp_tx, prof_frame, prof_bin};
+    end else begin : g_one_tx
+      assign pair_word = {prof_frame, prof_bin};
+    end
+  endgenerate
+
+  // One watched word, any value held for the whole run
+  reg [WORD_AW-1:0] watch_prev_reg;
+  always @(posedge clk) watch_prev_reg <= watch_word;
+  always @(*) if (!init_reg) assume (watch_word == watch_prev_reg);
+
+  // Port accesses of the watched word
+  wire               port_en = u_clutter.u_background.port_en;
+  wire               port_we = u_clutter.u_background.port_we;
+  wire [WORD_AW-1:0] port_addr = u_clutter.u_background.port_addr;
+  wire               port_read = port_en && !port_we && port_addr == watch_word;
+  wire               port_write = port_en && port_we && port_addr == watch_word;
+  wire               taken = prof_valid && !prof_lane && pair_word == watch_word;
+
+  // Update owed to the watched word since its pair was taken, and its age
+  reg                pending_reg;
+  reg  [        3:0] age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= 1'b0;
+      age_reg     <= 4'd0;
+    end else if (taken) begin
+      pending_reg <= 1'b1;
+      age_reg     <= 4'd0;
+    end else begin
+      if (port_write) pending_reg <= 1'b0;
+      if (age_reg != 4'hf) age_reg <= age_reg + 1'b1;
+    end
+  end
+
+  // Schedule: the word is read only in the cycle after its pair is taken, so
+  // after the previous update landed; each update is written once, within
+  // nine cycles of the take, and before the word is taken again
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      a_chirp_whole : assert (active_reg || point_reg == {POINT_W{1'b0}});
+      if (port_read) a_read_after_take : assert (pending_reg && age_reg == 4'd0);
+      if (port_write) a_write_owed : assert (pending_reg);
+      if (taken) a_update_not_lost : assert (!pending_reg || port_write);
+      if (pending_reg) a_write_in_time : assert (age_reg <= WRITE_AGE_MAX);
+    end
+  end
+
+endmodule
