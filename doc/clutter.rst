@@ -44,13 +44,14 @@ background is read and written once per pair (see Memories).
      - Hop-power read for the pair (skipped for frame 0 of a hop's first
        complete chirp)
    * - 15
-     - Hop-power write and ``obs_hp`` strobe
+     - Hop-power write and ``obs_hp`` strobe, or in cycle 16 if a read takes
+       the bank's port
 
 The last channel-vector write of a chirp comes 5 cycles after its last
 ``prof_*`` point. This is the clutter filter's share of K_CLUT.
 
 The hop-power pipeline reads a bin on the cycle of lane b and writes it 5
-cycles later, and the same bin comes back only N cycles later.
+or 6 cycles later, and the same bin comes back only N cycles later.
 
 Memories
 --------
@@ -79,9 +80,9 @@ macros below.
      - 2,048 words, 8 x 256x64 RAM
    * - Hop power
      - One P(r), 56 bits, one bank per hop parity
-     - One read, one write
-     - 2 x 128 words, 2 x 128x64 register files
-     - 2 x 256 words, 4 x 128x64 register files
+     - One port per bank
+     - 2 x 128 words, 2 x 256x64 RAM
+     - 2 x 256 words, 2 x 256x64 RAM
 
 *Background.* A point needs one background read and one write, so a single
 port cannot serve one point a cycle with one entry per word. A word therefore
@@ -118,6 +119,16 @@ it. A stale word is therefore never read. A run start clears the seed
 flags as well but does not clear the pipeline. The updates in flight are
 still written, ahead of the seed chirp's writes of the same words, because
 words are written in the order of their points.
+
+*Hop power.* Each bank follows the same schedule as the background, one
+word per bin. The pipeline reads the old sum at lane b and writes the new one
+5 cycles later, and a write that meets the next read of its bank waits one
+cycle in the bank's holding register. The small build's banks have 256 words
+of which 128 are used, because the RAM wrapper would map 128 words to the
+128x64 RAM, whose pins lie on the same dense pitch as those of the register
+files that the router could not reach. The tracker reads only the bank that
+is not being summed, after ``hp_done``, when the bank's last write has
+landed.
 
 *Channel vectors.* The store is written at cycle 5 of each point and read by
 the beamformer and the tracker. The channel-vector group of a TX is written
@@ -176,13 +187,22 @@ Read ports
        group ownership of the specification ensures
    * - ``hp_rd_*``
      - 2 cycles
-     - Only the bank not being summed, which ``hp_bank_busy`` guarantees
+     - Only the bank not being summed, which ``hp_bank_busy`` guarantees, and
+       never in a cycle in which that bank is written
 
 Tests
 -----
 
-``make test-clutter_small`` and ``make test-clutter_large`` drive two runs of
+``make test-clutter_small`` and ``make test-clutter_large`` drive four runs of
 random chirps, gaps and shifts against a model written in the testbench,
 compare every channel-vector and hop-power write, every ``chirp_done`` and
 ``hp_done``, read both memories back through the read ports and measure the
-latency above.
+latency above. In the third run the gap between chirps steps through 0 to 9
+cycles, so that background writes meet the reads of the next chirp, and the
+test fails if no write ever waited for a read. The fourth run follows a reset
+in the middle of a chirp whose background reads and writes are in flight.
+The bound checker tracks every background word from its lane-a point to its
+write.
+
+``make formal-clutter`` proves the background schedule by induction in both
+builds (``doc/formal.rst``).

@@ -263,7 +263,7 @@ module brk_clutter #(
   assign bg_rd_en   = bg_rd_en_reg;
   assign bg_rd_addr = bg_rd_addr_reg;
 
-  brk_clutter_background #(
+  brk_clutter_store #(
       .DEPTH (WORD_DEPTH),
       .ADDR_W(WORD_AW),
       .WORD_W(WORD_W)
@@ -529,12 +529,29 @@ module brk_clutter #(
       .busy       (power_busy)
   );
 
-  // Two banks by hop parity; the tracker reads the bank the filter is not using
+  // Two banks by hop parity; the tracker reads the bank the filter is not using.
+  // Give each bank at least 256 words, so that the RAM wrapper maps it to the
+  // 256x64 RAM. The 128-word macros have their pins on a 0.144 um pitch, as
+  // the register files that the router could not reach without shorts.
+  localparam HP_DEPTH = (NUM_BINS < 256) ? 256 : NUM_BINS;
+  localparam HP_AW = $clog2(HP_DEPTH);
+
   wire [          1:0] bank_rd_en;
-  wire [  2*BIN_W-1:0] bank_rd_addr;
+  wire [  2*HP_AW-1:0] bank_rd_addr;
   wire [2*POWER_W-1:0] bank_rd_data;
+  wire [          1:0] bank_hold_valid;
   reg  [          1:0] power_sel_reg;
   reg  [          1:0] track_sel_reg;
+
+  wire [    HP_AW-1:0] hp_wr_addr;
+
+  generate
+    if (HP_AW > BIN_W) begin : g_hp_pad
+      assign hp_wr_addr = {{(HP_AW - BIN_W) {1'b0}}, power_wr_addr};
+    end else begin : g_hp_full
+      assign hp_wr_addr = power_wr_addr;
+    end
+  endgenerate
 
   genvar bank;
   generate
@@ -542,21 +559,29 @@ module brk_clutter #(
       localparam [0:0] BANK_ID = bank;
       wire power_hit = power_rd_en & (power_rd_bank == BANK_ID);
       wire track_hit = hp_rd_en & (hp_rd_bank == BANK_ID);
+      wire [BIN_W-1:0] bin = power_hit ? power_rd_addr : hp_rd_addr;
 
       assign bank_rd_en[bank] = power_hit | track_hit;
-      assign bank_rd_addr[bank*BIN_W+:BIN_W] = power_hit ? power_rd_addr : hp_rd_addr;
+      if (HP_AW > BIN_W) begin : g_pad
+        assign bank_rd_addr[bank*HP_AW+:HP_AW] = {{(HP_AW - BIN_W) {1'b0}}, bin};
+      end else begin : g_full
+        assign bank_rd_addr[bank*HP_AW+:HP_AW] = bin;
+      end
 
-      brk_ram_1r1w #(
-          .DEPTH(NUM_BINS),
-          .WIDTH(POWER_W)
+      brk_clutter_store #(
+          .DEPTH (HP_DEPTH),
+          .ADDR_W(HP_AW),
+          .WORD_W(POWER_W)
       ) u_hop_power (
-          .clk    (clk),
-          .wr_en  (power_wr_valid & (power_wr_bank == BANK_ID)),
-          .wr_addr(power_wr_addr),
-          .wr_data(power_wr_data),
-          .rd_en  (bank_rd_en[bank]),
-          .rd_addr(bank_rd_addr[bank*BIN_W+:BIN_W]),
-          .rd_data(bank_rd_data[bank*POWER_W+:POWER_W])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .rd_en     (bank_rd_en[bank]),
+          .rd_addr   (bank_rd_addr[bank*HP_AW+:HP_AW]),
+          .rd_data   (bank_rd_data[bank*POWER_W+:POWER_W]),
+          .wr_en     (power_wr_valid & (power_wr_bank == BANK_ID)),
+          .wr_addr   (hp_wr_addr),
+          .wr_data   (power_wr_data),
+          .hold_valid(bank_hold_valid[bank])
       );
     end
   endgenerate
@@ -625,7 +650,8 @@ module brk_clutter #(
   assign hp_done_last_gap = hp_last_gap_reg;
 
   assign busy = head_valid | in_valid_reg | wait1_valid_reg | wait2_valid_reg | diff_valid_reg |
-      out_valid_reg | upd1_valid_reg | upd2_valid_reg | bg_hold_valid | power_busy | tail_count_reg |
+      out_valid_reg | upd1_valid_reg | upd2_valid_reg | bg_hold_valid | power_busy |
+      (|bank_hold_valid) | tail_count_reg |
       hp_pending_reg | done_valid_reg | hp_done_reg;
 
 endmodule

@@ -39,6 +39,8 @@ module brk_clutter_checker #(
     input wire                                            bg_hold_valid,
     input wire                                            power_rd_en,
     input wire                                            power_rd_bank,
+    input wire [                                     1:0] hp_port_rd_en,
+    input wire [                                     1:0] hp_hold_valid,
     input wire                                            hp_rd_en,
     input wire                                            hp_rd_bank,
     input wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] hp_rd_addr,
@@ -112,7 +114,24 @@ module brk_clutter_checker #(
 
   hop_power_no_read_during_write :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      !(hp_rd_en && obs_hp_valid && hp_rd_bank == obs_hp_bank && hp_rd_addr == obs_hp_addr));
+      !(hp_rd_en && obs_hp_valid && hp_rd_bank == obs_hp_bank));
+
+  hop_power_no_read_of_held_write :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      !(hp_rd_en && hp_hold_valid[hp_rd_bank]));
+
+  hop_power_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) power_rd_en |=> !power_rd_en);
+
+  generate
+    genvar bank;
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      hop_power_hold_drains :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+          hp_hold_valid[bank] |->
+          !hp_port_rd_en[bank] && !(obs_hp_valid && obs_hp_bank == bank));
+    end
+  endgenerate
 
   // Points come in pairs, lane b in the cycle after lane a
   lane_b_follows_lane_a :
@@ -223,6 +242,8 @@ bind brk_clutter brk_clutter_checker #(
     .bg_hold_valid  (bg_hold_valid),
     .power_rd_en    (power_rd_en),
     .power_rd_bank  (power_rd_bank),
+    .hp_port_rd_en  (bank_rd_en),
+    .hp_hold_valid  (bank_hold_valid),
     .hp_rd_en       (hp_rd_en),
     .hp_rd_bank     (hp_rd_bank),
     .hp_rd_addr     (hp_rd_addr),

@@ -24,7 +24,7 @@ rtl/brk_fft_twiddle.v
 rtl/brk_fft_sdf.v
 rtl/brk_rfft.v
 rtl/brk_clutter_power.v
-rtl/brk_clutter_background.v
+rtl/brk_clutter_store.v
 rtl/brk_clutter.v
 rtl/brk_track_add.v
 rtl/brk_track_square.v

@@ -1,6 +1,6 @@
-// Bracken-RSP clutter background store
+// Bracken-RSP clutter one-port store
 
-module brk_clutter_background #(
+module brk_clutter_store #(
     parameter DEPTH  = 1024,
     parameter ADDR_W = 10,
     parameter WORD_W = 136
