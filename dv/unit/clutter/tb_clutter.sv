@@ -449,11 +449,14 @@ module tb_clutter #(
     end
   end
 
-  // Background writes that waited one cycle for a read
+  // Background and hop-power writes that waited one cycle for a read
   int held_writes = 0;
+  int held_power_writes = 0;
 
   always @(negedge clk) begin
     if (rst_n && dut.u_background.hold_valid) held_writes++;
+    if (rst_n && (dut.g_bank[0].u_hop_power.hold_valid || dut.g_bank[1].u_hop_power.hold_valid))
+      held_power_writes++;
   end
 
   // Hop done, then read the finished bank back through the tracker's port
@@ -692,7 +695,9 @@ module tb_clutter #(
     if (saturated == 0) fail("no output was saturated");
     if (gaps_behind == 0) fail("no gap descriptor queued behind a complete chirp");
     if (held_writes == 0) fail("no background write waited for a read");
-    $display("%0d background writes waited one cycle for a read", held_writes);
+    if (held_power_writes == 0) fail("no hop-power write waited for a read");
+    $display("%0d background and %0d hop-power writes waited one cycle for a read", held_writes,
+             held_power_writes);
     $display("%0d gap descriptors queued behind a complete chirp", gaps_behind);
     $display("%0d channel-vector writes, %0d hop-power writes, %0d saturated points", cv_writes,
              hp_writes, saturated);
