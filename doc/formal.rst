@@ -72,8 +72,8 @@ with other jobs. The depth is the length of the induction in cycles, or for
    * - ``clutter``, tasks ``small`` and ``large``
      - ``brk_clutter``, both builds, the parameter FIFO output and the
        background read data cut
-     - 16
-     - 2 s and 2 s
+     - 32
+     - 10 s and 6 s
    * - ``bf``, task ``bmc``
      - ``brk_bf``, small build, multiply-accumulate results and coefficients
        cut to free values
@@ -165,9 +165,12 @@ Properties
        only in the cycle after the word's lane-a point is taken, so never
        before the previous update of the word is written. Each update taken
        is written exactly once, within nine cycles of its point, and before
-       the word is taken again, so none is lost or applied twice. Any chirp
-       may be a seed chirp of either TX, and resets and run starts come at
-       any time, in mid-chirp as well.
+       the word is taken again, so none is lost or applied twice. The same
+       holds for a hop-power word chosen by the prover: its bank is read 10
+       cycles after the bin's lane-b point unless the chirp starts its hop,
+       and written once within 16 cycles of that point. Any chirp may be a
+       seed chirp of either TX and take either bank, and resets and run
+       starts come at any time, in mid-chirp as well.
    * - ``bf``
      - Within 110 cycles of reset, which holds the first slow-time sample
        (it ends at cycle 106 at the earliest), each slot's ring is written
@@ -208,8 +211,11 @@ it.
    * - ``clutter``
      - Each chirp is 2N points in the order of the range transform, lane a
        then lane b of each bin, bins in order, frame 0 then frame 1, with no
-       gap inside a chirp and any gap between chirps. The lane order is
-       asserted in simulation by the checker of ``brk_clutter``.
+       gap inside a chirp and any gap between chirps. The tracker does not
+       read the hop-power banks (its reads are left out). The lane order is
+       asserted in simulation by the checker of ``brk_clutter``, and so is
+       the rule that the tracker never reads a bank in a cycle in which the
+       bank is written or holds a write.
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
        starts it.

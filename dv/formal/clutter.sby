@@ -4,7 +4,7 @@ large
 
 [options]
 mode prove
-depth 16
+depth 32
 
 [engines]
 smtbmc yices

@@ -1,4 +1,4 @@
-// Clutter background schedule formal harness
+// Clutter one-port store schedule formal harness
 
 `include "brk_widths.vh"
 
@@ -12,7 +12,9 @@ module clutter_formal #(
     input wire                                            run_start,
     input wire                                            chirp_go,
     input wire [                    `BRK_PROF_DATA_W-1:0] prof_data,
-    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-2:0] watch_word
+    input wire [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-2:0] watch_word,
+    input wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] watch_bin,
+    input wire                                            watch_bank
 );
 
   `include "brk_defs.vh"
@@ -22,6 +24,9 @@ module clutter_formal #(
   localparam WORD_AW = CV_AW - 1;
   localparam [POINT_W-1:0] LAST_POINT = {POINT_W{1'b1}};
   localparam [3:0] WRITE_AGE_MAX = 4'd8;
+  localparam [4:0] POWER_READ_AGE = 5'd9;
+  localparam [4:0] POWER_WRITE_AGE_MAX = 5'd15;
+  localparam HP_AW = (BIN_W < 8) ? 8 : BIN_W;
 
   // Start in reset
   reg init_reg = 1'b1;
@@ -86,8 +91,9 @@ module clutter_formal #(
       .busy            ()
   );
 
-  // The chirp's TX and seed flag come from the parameter FIFO, cut free in
-  // the sby script, so every chirp may take any TX and be a seed chirp
+  // The chirp's TX, hop parity, seed and hop-start flags come from the
+  // parameter FIFO, cut free in the sby script, so every chirp may take any
+  // TX and bank and be a seed chirp or start its hop
   wire               chirp_tx = u_clutter.point_param[u_clutter.PF_TX];
   wire [WORD_AW-1:0] pair_word;
 
@@ -101,8 +107,22 @@ module clutter_formal #(
 
   // One watched word, any value held for the whole run
   reg [WORD_AW-1:0] watch_prev_reg;
-  always @(posedge clk) watch_prev_reg <= watch_word;
-  always @(*) if (!init_reg) assume (watch_word == watch_prev_reg);
+  reg [  BIN_W-1:0] watch_bin_prev_reg;
+  reg               watch_bank_prev_reg;
+
+  always @(posedge clk) begin
+    watch_prev_reg      <= watch_word;
+    watch_bin_prev_reg  <= watch_bin;
+    watch_bank_prev_reg <= watch_bank;
+  end
+
+  always @(*) begin
+    if (!init_reg) begin
+      assume (watch_word == watch_prev_reg);
+      assume (watch_bin == watch_bin_prev_reg);
+      assume (watch_bank == watch_bank_prev_reg);
+    end
+  end
 
   // Port accesses of the watched word
   wire               port_en = u_clutter.u_background.port_en;
@@ -139,6 +159,53 @@ module clutter_formal #(
       if (port_write) a_write_owed : assert (pending_reg);
       if (taken) a_update_not_lost : assert (!pending_reg || port_write);
       if (pending_reg) a_write_in_time : assert (age_reg <= WRITE_AGE_MAX);
+    end
+  end
+
+  // Hop-power word of the watched bin and bank, taken at lane b of each frame
+  wire chirp_bank = u_clutter.point_param[u_clutter.PF_BANK];
+  wire power_fresh = u_clutter.point_param[u_clutter.PF_HOP_START] & ~prof_frame;
+  wire power_taken = prof_valid && prof_lane && prof_bin == watch_bin && chirp_bank == watch_bank;
+
+  wire bank_en = watch_bank ? u_clutter.g_bank[1].u_hop_power.port_en :
+      u_clutter.g_bank[0].u_hop_power.port_en;
+  wire bank_we = watch_bank ? u_clutter.g_bank[1].u_hop_power.port_we :
+      u_clutter.g_bank[0].u_hop_power.port_we;
+  wire [HP_AW-1:0] bank_addr = watch_bank ? u_clutter.g_bank[1].u_hop_power.port_addr :
+      u_clutter.g_bank[0].u_hop_power.port_addr;
+  wire bank_hit = bank_addr == HP_AW'(watch_bin);
+  wire power_read = bank_en && !bank_we && bank_hit;
+  wire power_write = bank_en && bank_we && bank_hit;
+
+  reg       power_pending_reg;
+  reg       power_fresh_reg;
+  reg [4:0] power_age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_pending_reg <= 1'b0;
+      power_fresh_reg   <= 1'b0;
+      power_age_reg     <= 5'd0;
+    end else if (power_taken) begin
+      power_pending_reg <= 1'b1;
+      power_fresh_reg   <= power_fresh;
+      power_age_reg     <= 5'd0;
+    end else begin
+      if (power_write) power_pending_reg <= 1'b0;
+      if (power_age_reg != 5'h1f) power_age_reg <= power_age_reg + 1'b1;
+    end
+  end
+
+  // The old sum is read a fixed time after lane b unless the chirp starts its
+  // hop, and the new sum is written once, before the bin comes back
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      if (power_read)
+        a_power_read_in_turn :
+        assert (power_pending_reg && !power_fresh_reg && power_age_reg == POWER_READ_AGE);
+      if (power_write) a_power_write_owed : assert (power_pending_reg);
+      if (power_taken) a_power_not_lost : assert (!power_pending_reg || power_write);
+      if (power_pending_reg) a_power_in_time : assert (power_age_reg <= POWER_WRITE_AGE_MAX);
     end
   end
 
