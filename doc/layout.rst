@@ -135,10 +135,19 @@ pairs of columns, backs together, so that the pin edge of every macro faces a
 routing channel of up to 20 um. The register files have 212 pins on one edge.
 Where the macro placer put that edge across a 2 um halo from another macro,
 the router ended with a few hundred shorts and spacing faults there. The
-columns clear most of these faults but not all of them, as the results of
-``brk_clutter`` show. Shifting every pin edge to the middle between two M5
-power straps was tried on ``brk_clutter`` and tripled its faults, so the
-columns are not aligned to the straps.
+columns clear most of these faults but not all of them. With its stores in
+14 and 52 register files, ``brk_clutter`` still ended with 1,228 and 4,111
+violations at their pin edges. Shifting every pin edge to the middle between
+two M5 power straps tripled its faults, so the columns are not aligned to the
+straps.
+
+``brk_clutter`` therefore keeps its stores in one-port RAM (``doc/clutter.rst``),
+whose pins lie on a pitch of 0.288 um (256x64) or 0.528 um (256x34), against
+0.144 um for the register files. A first layout of the small build that still
+held the two hop-power banks in register files had 391 violations left after
+six router passes, all at the pin edge of the column that held them, while
+the four columns of RAM were clean. It was stopped there, and the banks moved
+to RAM as well.
 
 ``pnr/final_checks.tcl`` runs after the flow's final report, on the extracted
 parasitics, and writes ``6_checks.rpt``: the worst setup and hold slack at
@@ -185,7 +194,9 @@ Small build
 The small build was laid out with ``make pnr-unit UNIT=<unit> BUILD=small
 PNR_CORES=2`` on the shared eight-core machine, on the RTL of commit
 ``d4d0f8e``. Units laid out on an earlier commit are listed below only where
-synthesis of ``d4d0f8e`` gives the same netlist of each piece, byte for byte. A layout took 3 to 9 minutes. ``brk_track`` is laid
+synthesis of ``d4d0f8e`` gives the same netlist of each piece, byte for byte. A layout took 3 to 9 minutes.
+``brk_clutter`` was laid out later, on the RTL of commit ``523fc96``, in 15
+minutes with synthesis and the equivalence check. ``brk_track`` is laid
 out in three pieces, because its angle piece has 38,684 cells after synthesis
 and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
 2,780). Most of the cells that layout adds are hold buffers (29,508 of the
@@ -239,6 +250,18 @@ and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
      - +97.2
      - +818.7
      - +27.0
+     - 0
+     - 0
+     - proved
+   * - ``brk_clutter``
+     - 22,625
+     - 8
+     - 7,027
+     - 33.2
+     - +207.1
+     - +39.7
+     - +761.3
+     - +22.5
      - 0
      - 0
      - proved
@@ -350,20 +373,6 @@ and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
      - 0
      - 0
      - proved
-
-One unit of the small build is not in the table, so ``make pnr-report``
-fails for it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layout
-     - Result
-   * - ``brk_clutter``
-     - 14 register files. The router left 1,228 violations at their pin
-       edges (3,481 with the pin edges between the power straps), and
-       extraction refuses a layout with shorts, so no timing exists. It was
-       not laid out again on the RTL above.
 
 Large build
 ~~~~~~~~~~~

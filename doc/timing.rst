@@ -94,7 +94,10 @@ Each unit was synthesized apart with ``make synth-units BUILD=small`` and
 and print the table below (``build/synth/units-<build>.txt``). The
 ``brk_stft`` row was measured again with ``make synth-unit UNIT=brk_stft`` in
 both builds after the RAM wrappers were made to read zeros past their last
-row, the only change since that run, which alters no other unit's netlist. A unit built apart is not optimized across
+row, the only change since that run, which alters no other unit's netlist.
+The ``brk_clutter`` row was measured with ``make synth-unit UNIT=brk_clutter``
+in both builds, as ``make pnr-unit`` runs it, after its stores moved to
+one-port RAM. A unit built apart is not optimized across
 its ports, so the sums are a little above the figures of the whole build.
 
 .. list-table::
@@ -121,10 +124,10 @@ its ports, so the sums are a little above the figures of the whole build.
      - 9,974
      - 54,590
    * - ``brk_clutter``
-     - 2,637
-     - 12,623
-     - 2,672
-     - 13,803
+     - 3,043
+     - 14,964
+     - 3,081
+     - 15,537
    * - ``brk_track``
      - 19,686
      - 81,455
