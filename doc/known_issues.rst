@@ -39,6 +39,15 @@ other kind is not excused.
        corner for every unit it lays out (``doc/layout.rst``). ``brk_clutter``
        has no hold figure in either build, because its layouts did not
        route.
+   * - Channel-vector reads in a write cycle
+     - Weakness
+     - The channel vectors are kept in one-port RAM, and a write takes the
+       port from a read in the same cycle. The group ownership of the
+       specification keeps the reads of the beamformer and the tracker out of
+       the cycles in which ``brk_clutter`` writes. The checker of
+       ``brk_clutter`` asserts this in every unit and top-level test, but no
+       proof covers it, and a read that met a write would return the data of
+       the previous read.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - The envelopes are found on exact sums of the column bins, so they
