@@ -15,30 +15,6 @@ other kind is not excused.
    * - Item
      - Kind
      - Reason
-   * - Layout of ``brk_clutter``, large build
-     - Missed target
-     - After two attempts the router leaves violations at the pin edges of
-       the register files: 4,111 with the 52 register files in nine columns
-       (the best), and 7,467 with every pin edge at one offset from the
-       routing tracks. Extraction refuses a layout with shorts, so no timing
-       exists. The routed netlist was proved equal to the RTL. Every other
-       unit of the large build meets setup and hold at both corners with no
-       router violation or unrouted net and was proved equal to its RTL
-       (``doc/layout.rst``).
-   * - Layout of ``brk_clutter``, small build
-     - Missed target
-     - After two attempts the router leaves violations on M4 and M5 at the
-       pin edges of the register-file macros: 1,228 with the macros in
-       columns (the best), and 3,481 with each pin edge moved midway between
-       two M5 power straps. The unit has 14 register files of 212 pins on
-       one edge. Timing was not reached, because extraction refuses a layout
-       with shorts. ``doc/layout.rst`` describes the macro columns.
-   * - Hold timing
-     - Measured in layout only
-     - Synthesis does not time hold. Layout repairs and times it at the fast
-       corner for every unit it lays out (``doc/layout.rst``). ``brk_clutter``
-       has no hold figure in either build, because its layouts did not
-       route.
    * - Channel-vector reads in a write cycle
      - Weakness
      - The channel vectors are kept in one-port RAM, and a write takes the

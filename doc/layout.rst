@@ -388,7 +388,10 @@ same pieces byte for byte. The RAM wrappers were then changed to read zeros
 past their last row (commit ``d4d0f8e``). Synthesis of that RTL gives every
 other unit and piece of the large build the same netlist byte for byte, so
 only ``brk_stft`` was laid out again, with ``make pnr-unit UNIT=brk_stft
-BUILD=large PNR_CORES=3`` and the rest at 30% utilization.
+BUILD=large PNR_CORES=3`` and the rest at 30% utilization. ``brk_clutter`` was
+laid out on the RTL of commit ``523fc96`` with ``make pnr-unit
+UNIT=brk_clutter BUILD=large PNR_CORES=2``, in 15 minutes with synthesis and
+the equivalence check, its 26 macros in seven columns.
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +441,18 @@ BUILD=large PNR_CORES=3`` and the rest at 30% utilization.
      - +91.2
      - +893.9
      - +23.3
+     - 0
+     - 0
+     - proved
+   * - ``brk_clutter``
+     - 24,526
+     - 26
+     - 15,947
+     - 31.6
+     - +346.7
+     - +47.6
+     - +828.9
+     - +15.4
      - 0
      - 0
      - proved
@@ -561,24 +576,3 @@ BUILD=large PNR_CORES=3`` and the rest at 30% utilization.
      - 0
      - 0
      - proved
-
-One layout of the large build did not finish, so ``make pnr-report`` fails
-for it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layout
-     - Result
-   * - ``brk_clutter``
-     - 52 register files in nine columns. The router left 4,111 violations
-       on M4 and M5, nearly all at the pin edges of six of the nine columns,
-       and extraction refuses a layout with shorts, so no timing exists. The
-       routed netlist was proved equal to the RTL. At the failing pin edges
-       the router reached a pin through a via at its inner end, with an M4
-       patch into the power rails of the macro. A second layout with every
-       pin edge at one offset from the routing tracks cleared the five
-       columns with their pins on the left, but three of the four columns
-       with their pins on the right failed at the same offset at which the
-       fourth was clean. It ended at 7,467 violations, so that change was
-       not kept.
