@@ -202,7 +202,9 @@ cycles, so that background writes meet the reads of the next chirp, and the
 test fails if no write ever waited for a read. The fourth run follows a reset
 in the middle of a chirp whose background reads and writes are in flight.
 The bound checker tracks every background word from its lane-a point to its
-write.
+write. ``make test-clutter_macros_small`` and ``make
+test-clutter_macros_large`` run the same tests with the RAM wrappers mapped to
+the models of the ASAP7 macros.
 
 ``make formal-clutter`` proves the background schedule by induction in both
 builds (``doc/formal.rst``).
