@@ -134,24 +134,34 @@ module brk_clutter_checker #(
   endgenerate
 
   // Points come in pairs, lane b in the cycle after lane a
+  logic                                    lane_a_seen;
+  logic [`BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] lane_a_bin;
+  logic                                    lane_a_frame;
+
+  always_ff @(posedge clk) begin
+    lane_a_seen  <= prof_valid && !prof_lane;
+    lane_a_bin   <= prof_bin;
+    lane_a_frame <= prof_frame;
+  end
+
   lane_b_follows_lane_a :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      prof_valid && !prof_lane |=>
-      prof_valid && prof_lane && prof_bin == $past(prof_bin) && prof_frame == $past(prof_frame));
+      lane_a_seen |-> prof_valid && prof_lane && prof_bin == lane_a_bin &&
+      prof_frame == lane_a_frame);
 
   lane_b_after_lane_a :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      prof_valid && prof_lane |-> $past(prof_valid && !prof_lane));
+      prof_valid && prof_lane |-> lane_a_seen);
 
   // Background schedule: each pair's word is taken at lane a, read in the
   // next cycle unless seeded, and written exactly once within nine cycles
   // before the word is taken again
-  logic              [WORDS-1:0] pending;
-  int unsigned                   taken_at                                                    [WORDS];
-  int unsigned                   now;
-  wire                           pair_taken = prof_valid && !prof_lane;
-  wire                           port_read = bg_port_en && !bg_port_we;
-  wire                           port_write = bg_port_en && bg_port_we;
+  logic        [WORDS-1:0] pending;
+  int unsigned             taken_at                              [WORDS];
+  int unsigned             now;
+  wire                     pair_taken = prof_valid && !prof_lane;
+  wire                     port_read = bg_port_en && !bg_port_we;
+  wire                     port_write = bg_port_en && bg_port_we;
 
   always_ff @(posedge clk) begin
     now <= now + 1;

@@ -177,8 +177,8 @@ module clutter_formal #(
   wire power_read = bank_en && !bank_we && bank_hit;
   wire power_write = bank_en && bank_we && bank_hit;
 
-  reg       power_pending_reg;
-  reg       power_fresh_reg;
+  reg power_pending_reg;
+  reg power_fresh_reg;
   reg [4:0] power_age_reg;
 
   always @(posedge clk) begin
