@@ -73,7 +73,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - ``brk_clutter``, both builds, the parameter FIFO output and the
        background read data cut
      - 32
-     - 10 s and 6 s
+     - 5 s and 6 s
    * - ``bf``, task ``bmc``
      - ``brk_bf``, small build, multiply-accumulate results and coefficients
        cut to free values
