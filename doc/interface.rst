@@ -901,11 +901,26 @@ whose last slow-time sample is a gap.
   another slot is shadowed. A slot that picked nothing coasts.
 * Update. An assigned live slot that is not held moves to the detection: its
   centre becomes r_d, its range start max(0, r_d - floor(L / 2)) and its
-  angle a_d, and its miss count is cleared. A held slot keeps its position
-  and its miss count, but still takes its detection. A shadowed live slot
-  keeps its position and its miss count, because its occupant is taken to be
-  hidden in the other slot's detection. A coasting live slot that is not
-  held adds one to its miss count and dies when the count reaches DEATH.
+  angle a_d, and its miss count and shadow count are cleared. A held slot
+  keeps its position, its miss count and its shadow count, but still takes
+  its detection. A shadowed live slot that is not held keeps its position
+  and its miss count, because its occupant is taken to be hidden in the
+  other slot's detection. It adds one to its shadow count instead and dies
+  when the shadow count reaches 8 DEATH. A coasting live slot that is not
+  held adds one to its miss count, keeps its shadow count and dies when the
+  miss count reaches DEATH.
+* Counts. A count reaches its limit when its new value is at least the limit,
+  with DEATH from the set of the hop that the tracker runs for, so a lower
+  DEATH acts at once on counts that are already past it. The miss count is 4
+  bits and the shadow count 7 bits wide, and neither wraps, because neither
+  can pass 15 and 120 (8 DEATH at DEATH = 15). A claimed slot starts with a
+  hit count of 1 and miss and shadow counts of 0. The shadow count bounds how
+  long a slot can stay on another slot's detection. Without it, a weaker
+  occupant who walks into a stronger one's peak at the same angle and out
+  again leaves a slot that keeps picking the stronger occupant's detection and
+  never dies, and whose gate keeps the weaker occupant's own detection from
+  claiming a slot. The limit follows DEATH, so it has no register field of its
+  own.
 * Birth. An assigned tentative slot adds one to its hit count and becomes
   live when the count reaches BIRTH. A tentative slot that is not assigned
   (shadowed or coasting) is freed. In detection order, each detection that
