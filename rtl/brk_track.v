@@ -46,6 +46,8 @@ module brk_track #(
   localparam SPAN_W = 4;
   localparam FIELD_ANGLE_W = 4;
   localparam COUNT_W = 4;
+  localparam SHADOW_W = 7;
+  localparam SHADOW_FACTOR_LOG2 = 3;
   localparam STATE_W = 2;
 
   // Tracked slot states
@@ -82,6 +84,7 @@ module brk_track #(
   wire                               track_en = cfg_reg[HC_TRACK_EN];
   wire [                COUNT_W-1:0] birth_count = cfg_reg[HC_BIRTH_LSB+:COUNT_W];
   wire [                COUNT_W-1:0] death_count = cfg_reg[HC_DEATH_LSB+:COUNT_W];
+  wire [               SHADOW_W-1:0] shadow_limit = {death_count, {SHADOW_FACTOR_LOG2{1'b0}}};
   wire [                 SPAN_W-1:0] default_span = cfg_reg[HC_SPAN_LSB+:SPAN_W];
 
   // Tracker core hand-off
@@ -338,6 +341,7 @@ module brk_track #(
       reg  [FIELD_ANGLE_W-1:0] angle_reg;
       reg  [      COUNT_W-1:0] hits_reg;
       reg  [      COUNT_W-1:0] misses_reg;
+      reg  [     SHADOW_W-1:0] shadow_reg;
 
       wire [        GEN_W-1:0] gen = entry_reg[TT_GEN_LSB+:GEN_W];
 
@@ -374,12 +378,16 @@ module brk_track #(
           claim_diff[RANGE_W] ? {RANGE_W{1'b0}} : claim_diff[RANGE_W-1:0];
       wire [COUNT_W-1:0] hits_plus = hits_reg + 1'b1;
       wire [COUNT_W-1:0] misses_plus = misses_reg + 1'b1;
+      wire [SHADOW_W-1:0] shadow_plus = shadow_reg + 1'b1;
+      wire missed_out = misses_plus >= death_count;
+      wire shadowed_out = shadow_plus >= shadow_limit;
       reg [STATE_W-1:0] state_next;
       reg [RANGE_W-1:0] range_next;
       reg [SPAN_W-1:0] span_next;
       reg [FIELD_ANGLE_W-1:0] angle_next;
       reg [COUNT_W-1:0] hits_next;
       reg [COUNT_W-1:0] misses_next;
+      reg [SHADOW_W-1:0] shadow_next;
 
       always @* begin
         state_next  = state_reg;
@@ -388,15 +396,20 @@ module brk_track #(
         angle_next  = angle_reg;
         hits_next   = hits_reg;
         misses_next = misses_reg;
+        shadow_next = shadow_reg;
         case (state_reg)
           TS_LIVE: begin
             if (assigned & ~held) begin
               range_next  = moved_start;
               angle_next  = assigned_angle;
               misses_next = {COUNT_W{1'b0}};
+              shadow_next = {SHADOW_W{1'b0}};
             end else if (~picked & ~held) begin
               misses_next = misses_plus;
-              if (misses_plus >= death_count) state_next = TS_FREE;
+              if (missed_out) state_next = TS_FREE;
+            end else if (~assigned & ~held) begin
+              shadow_next = shadow_plus;
+              if (shadowed_out) state_next = TS_FREE;
             end
           end
           TS_TENTATIVE: begin
@@ -419,6 +432,7 @@ module brk_track #(
           angle_next  = assigned_angle;
           hits_next   = {{(COUNT_W - 1) {1'b0}}, 1'b1};
           misses_next = {COUNT_W{1'b0}};
+          shadow_next = {SHADOW_W{1'b0}};
         end
       end
 
@@ -470,6 +484,7 @@ module brk_track #(
           angle_reg  <= {FIELD_ANGLE_W{1'b0}};
           hits_reg   <= {COUNT_W{1'b0}};
           misses_reg <= {COUNT_W{1'b0}};
+          shadow_reg <= {SHADOW_W{1'b0}};
         end else if (core_assoc_done & ~manual) begin
           state_reg  <= state_next;
           range_reg  <= range_next;
@@ -477,6 +492,7 @@ module brk_track #(
           angle_reg  <= angle_next;
           hits_reg   <= hits_next;
           misses_reg <= misses_next;
+          shadow_reg <= shadow_next;
         end
       end
 
@@ -498,7 +514,7 @@ module brk_track #(
       assign slot_active[slot] = ~manual & (state_reg != TS_FREE);
       assign slot_free[slot] = ~manual & (state_reg == TS_FREE);
       assign slot_expiring[slot] = ~manual & ((state_reg == TS_TENTATIVE) |
-          ((state_reg == TS_LIVE) & ~held & ~picked & (misses_plus >= death_count)));
+          ((state_reg == TS_LIVE) & ~held & (picked ? shadowed_out : missed_out)));
       assign slot_centre[slot*9+:9] = centre;
       assign slot_start[slot*RANGE_W+:RANGE_W] = range_reg;
       assign slot_last[slot*9+:9] = {1'b0, range_reg} + {{(RANGE_W - SPAN_W + 1) {1'b0}}, span_reg} -

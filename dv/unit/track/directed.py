@@ -20,7 +20,7 @@ class Tracker:
     def __init__(self, channels, bins, slots):
         self.channels = channels
         self.bins = bins
-        self.slots = [dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0)
+        self.slots = [dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0, shadows=0)
                       for _ in range(slots)]
         self.table = [dict(live=0, gen=0, start=0, span=1, angle=0) for _ in range(slots)]
         self.reborn = [False] * slots
@@ -102,10 +102,17 @@ class Tracker:
                 if i in assigned:
                     self.move(slot, *detections[assigned[i]])
                     slot["misses"] = 0
-                elif i not in picks:
+                    slot["shadows"] = 0
+                elif i in picks:
+                    slot["shadows"] += 1
+                    if slot["shadows"] >= 8 * p["death"]:
+                        slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0,
+                                        shadows=0)
+                        died.add(i)
+                else:
                     slot["misses"] += 1
                     if slot["misses"] >= p["death"]:
-                        slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0)
+                        slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0, shadows=0)
                         died.add(i)
             elif slot["state"] == TENTATIVE:
                 if i in assigned:
@@ -114,7 +121,7 @@ class Tracker:
                     if slot["hits"] >= p["birth"]:
                         slot["state"] = LIVE
                 else:
-                    slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0)
+                    slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0, shadows=0)
         claims = []
         for d, (r, a) in enumerate(detections):
             if d in owner or d in gated:
@@ -127,7 +134,7 @@ class Tracker:
                 break
             i = free[0]
             slot = dict(state=LIVE if p["birth"] == 1 else TENTATIVE, start=0,
-                        span=p["span"], angle=0, hits=1, misses=0)
+                        span=p["span"], angle=0, hits=1, misses=0, shadows=0)
             self.move(slot, r, a)
             slots[i] = slot
             claims.append((r, a))
@@ -244,6 +251,20 @@ def cases(tracker_args):
     for r in (44, 46, 46, 46, 47):
         hops.append((power_with(bins, [(r, 40)]), {r: steered(probe, [(0, 100)])}, 0))
     out.append(("shadowed slot", base_params(death=1, gate_range=8, gate_angle=0), hops))
+
+    # A weaker occupant walks into a stronger one's peak and out again. Its
+    # slot stays on the stronger detection until 8 DEATH shadowed runs end it,
+    # and then the weaker occupant claims the slot again. Extra occupants far
+    # away fill the other slots, so no other slot is free.
+    extras = [(70 + 12 * k, 39) for k in range(slots - 2)]
+    steps = [52, 48, 44, 42, 38, 36, 31, 30, 29, 28, 27, 26, 25]
+    hops = []
+    for q in steps:
+        occupants = [(40, 41), (q, 40)] + extras
+        hops.append((power_with(bins, occupants),
+                     {r: steered(probe, [(0, 100)]) for r, _ in occupants}, 0))
+    out.append(("slot shadowed until it dies", base_params(death=1, gate_range=8, gate_angle=0),
+                hops))
 
     # Births: a second peak inside a live slot's gate claims nothing
     hops = [(power_with(bins, [(80, 40)]), {80: steered(probe, [(0, 100)])}, 0)]

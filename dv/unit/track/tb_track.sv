@@ -172,6 +172,7 @@ module tb_track #(
     int angle;
     int hits;
     int misses;
+    int shadows;
   } tracked_t;
 
   localparam int FREE = 0;
@@ -213,7 +214,15 @@ module tb_track #(
   endfunction
 
   function automatic void clear_tracked(input int i);
-    slot_model[i] = '{state: FREE, range_start: 0, span: 1, angle: 0, hits: 0, misses: 0};
+    slot_model[i] = '{
+        state: FREE,
+        range_start: 0,
+        span: 1,
+        angle: 0,
+        hits: 0,
+        misses: 0,
+        shadows: 0
+    };
   endfunction
 
   function automatic void model_run_start(input logic [CFG_W-1:0] cfg);
@@ -284,6 +293,7 @@ module tb_track #(
   int equal_peaks = 0;
   int second_angles = 0;
   int shadowed_seen = 0;
+  int shadow_deaths = 0;
   int gated_births = 0;
   int below_min_range = 0;
   int held_outside = 0;
@@ -508,8 +518,16 @@ module tb_track #(
               r_d - slot_model[i].span / 2;
           slot_model[i].angle = dets[assigned_det[i]].angle & 15;
           slot_model[i].misses = 0;
+          slot_model[i].shadows = 0;
         end else if (pick[i] >= 0) begin
           shadowed_seen++;
+          slot_model[i].shadows++;
+          if (slot_model[i].shadows >= 8 * death) begin
+            clear_tracked(i);
+            died_now[i] = 1;
+            deaths_seen++;
+            shadow_deaths++;
+          end
         end else begin
           slot_model[i].misses++;
           if (slot_model[i].misses >= death) begin
@@ -568,6 +586,7 @@ module tb_track #(
           if (birth == 1) births_seen++;
           slot_model[i].hits = 1;
           slot_model[i].misses = 0;
+          slot_model[i].shadows = 0;
           slot_model[i].span = default_span;
           slot_model[i].range_start = (r_d - default_span / 2 < 0) ? 0 : r_d - default_span / 2;
           slot_model[i].angle = dets[j].angle & 15;
@@ -1053,13 +1072,14 @@ module tb_track #(
     $display(
         "%0d second angles, %0d shadowed slots, %0d births kept out by a gate, %0d peaks below the minimum range",
         second_angles, shadowed_seen, gated_births, below_min_range);
+    $display("%0d deaths after shadowed runs", shadow_deaths);
     $display(
         "%0d gated detections outside a held slot's span, %0d births kept out by an earlier claim",
         held_outside, near_claims);
     if (det_count_seen == 0 || births_seen == 0 || deaths_seen == 0 || held_moves == 0 ||
         equal_peaks == 0 || tie_angles == 0 || (S > 2 && shared_seen == 0) ||
         second_angles == 0 || (S > 2 && shadowed_seen == 0) || gated_births == 0 ||
-        below_min_range == 0 || held_outside == 0 || near_claims == 0)
+        below_min_range == 0 || held_outside == 0 || near_claims == 0 || shadow_deaths == 0)
       fail("the tracker scenario missed one of its cases");
 
     if (releases != samples_sent)
