@@ -20,9 +20,9 @@ module brk_bf #(
     input  wire [             `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
     input  wire                                            stft_read_done,
     input  wire                                            cen_valid,
-    input  wire [                                     3:0] cen_slot,
-    input  wire [                                     7:0] cen_gen,
-    input  wire [                                     7:0] cen_value,
+    input  wire [                     `BRK_SLOT_NUM_W-1:0] cen_slot,
+    input  wire [                          `BRK_GEN_W-1:0] cen_gen,
+    input  wire [                     `BRK_CENTROID_W-1:0] cen_value,
     input  wire                                            cen_done,
     output wire                                            sample_valid,
     output wire                                            sample_last,
@@ -33,7 +33,7 @@ module brk_bf #(
     output wire [                    `BRK_RING_DATA_W-1:0] ring_rd_data,
     output wire                                            hop_valid,
     output wire [                          `BRK_HOP_W-1:0] hop_hop,
-    output wire [                                     3:0] hop_clip,
+    output wire [                         `BRK_CLIP_W-1:0] hop_clip,
     output wire [     `BRK_SLOT_INFO_BUS_W(NUM_SLOTS)-1:0] slot_info,
     output wire                                            busy
 );
@@ -54,6 +54,9 @@ module brk_bf #(
   localparam RING_DEPTH = NUM_SLOTS * STFT_N;
   localparam RING_DATA_W = 2 * RING_W + 1;
   localparam SPAN_BIN_W = 9;
+  localparam COEF_DATA_W = `BRK_COEF_DATA_W;
+  localparam SLOT_GENS_W = `BRK_SLOT_GENS_W(NUM_SLOTS);
+  localparam SLOT_FILLS_W = `BRK_SLOT_FILLS_W(NUM_SLOTS);
 
   // Control states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -136,7 +139,7 @@ module brk_bf #(
   reg  [       2*PROF_W-1:0] cv_data_reg;
 
   // Coefficient and multiply-accumulate
-  wire [               31:0] coef;
+  wire [    COEF_DATA_W-1:0] coef;
   wire                       mac_valid;
   wire [         SLOT_W-1:0] mac_slot;
   wire [       2*RING_W-1:0] mac_sample;
@@ -148,8 +151,8 @@ module brk_bf #(
   reg  [         SLOT_W-1:0] ring_wr_slot_reg;
 
   // Per-slot state and results
-  wire [    8*NUM_SLOTS-1:0] table_gen;
-  wire [    8*NUM_SLOTS-1:0] slot_fill;
+  wire [    SLOT_GENS_W-1:0] table_gen;
+  wire [   SLOT_FILLS_W-1:0] slot_fill;
   wire                       state_done_valid;
   wire [         SLOT_W-1:0] state_done_slot;
   reg                        sample_valid_reg;

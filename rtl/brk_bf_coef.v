@@ -1,14 +1,16 @@
 // Bracken-RSP beamformer channel coefficients
 
+`include "brk_widths.vh"
+
 module brk_bf_coef #(
     parameter NUM_TX = 2
 ) (
-    input  wire                        clk,
-    input  wire [$clog2(4*NUM_TX)-1:0] angle,
-    input  wire [$clog2(4*NUM_TX)-1:0] channel,
-    input  wire [                 6:0] velocity,
-    input  wire                        negate,
-    output reg  [                31:0] coef
+    input  wire                         clk,
+    input  wire [`BRK_CH_W(NUM_TX)-1:0] angle,
+    input  wire [`BRK_CH_W(NUM_TX)-1:0] channel,
+    input  wire [  `BRK_VELOCITY_W-1:0] velocity,
+    input  wire                         negate,
+    output reg  [ `BRK_COEF_DATA_W-1:0] coef
 );
 
   localparam NUM_CH = 4 * NUM_TX;

@@ -5,17 +5,17 @@
 module brk_bf_mac #(
     parameter TAG_W = 3
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        in_valid,
-    input  wire                        in_first,
-    input  wire                        in_last,
-    input  wire [           TAG_W-1:0] in_tag,
-    input  wire [                31:0] in_coef,
-    input  wire [`BRK_PROF_DATA_W-1:0] in_data,
-    output reg                         out_valid,
-    output reg  [           TAG_W-1:0] out_tag,
-    output reg  [                47:0] out_sample
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          in_valid,
+    input  wire                          in_first,
+    input  wire                          in_last,
+    input  wire [             TAG_W-1:0] in_tag,
+    input  wire [  `BRK_COEF_DATA_W-1:0] in_coef,
+    input  wire [  `BRK_PROF_DATA_W-1:0] in_data,
+    output reg                           out_valid,
+    output reg  [             TAG_W-1:0] out_tag,
+    output reg  [`BRK_SAMPLE_DATA_W-1:0] out_sample
 );
 
   localparam PART_W = 24;

@@ -1,23 +1,25 @@
 // Bracken-RSP beamformer per-slot state
 
+`include "brk_widths.vh"
+
 module brk_bf_state #(
     parameter NUM_SLOTS = 8
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         run_start,
-    input  wire [      8*NUM_SLOTS-1:0] table_gen,
-    input  wire [$clog2(NUM_SLOTS)-1:0] lookup_slot,
-    output wire [                  6:0] lookup_velocity,
-    input  wire                         cen_valid,
-    input  wire [                  3:0] cen_slot,
-    input  wire [                  7:0] cen_gen,
-    input  wire [                  7:0] cen_value,
-    input  wire                         wb_valid,
-    input  wire [$clog2(NUM_SLOTS)-1:0] wb_slot,
-    output wire [      8*NUM_SLOTS-1:0] fill,
-    output reg                          done_valid,
-    output reg  [$clog2(NUM_SLOTS)-1:0] done_slot
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    run_start,
+    input  wire [ `BRK_SLOT_GENS_W(NUM_SLOTS)-1:0] table_gen,
+    input  wire [      `BRK_SLOT_W(NUM_SLOTS)-1:0] lookup_slot,
+    output wire [             `BRK_VELOCITY_W-1:0] lookup_velocity,
+    input  wire                                    cen_valid,
+    input  wire [             `BRK_SLOT_NUM_W-1:0] cen_slot,
+    input  wire [                  `BRK_GEN_W-1:0] cen_gen,
+    input  wire [             `BRK_CENTROID_W-1:0] cen_value,
+    input  wire                                    wb_valid,
+    input  wire [      `BRK_SLOT_W(NUM_SLOTS)-1:0] wb_slot,
+    output wire [`BRK_SLOT_FILLS_W(NUM_SLOTS)-1:0] fill,
+    output reg                                     done_valid,
+    output reg  [      `BRK_SLOT_W(NUM_SLOTS)-1:0] done_slot
 );
 
   localparam SLOT_W = $clog2(NUM_SLOTS);

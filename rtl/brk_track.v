@@ -42,9 +42,19 @@ module brk_track #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
-  localparam RANGE_W = 8;
-  localparam SPAN_W = 4;
-  localparam FIELD_ANGLE_W = 4;
+  localparam RANGE_W = `BRK_RANGE_W;
+  localparam CENTRE_W = `BRK_CENTRE_W;
+  localparam SPAN_W = `BRK_SPAN_W;
+  localparam FIELD_ANGLE_W = `BRK_ANGLE_W;
+  localparam MAX_PEAKS = `BRK_MAX_PEAKS;
+  localparam MAX_DETS = `BRK_MAX_DETS;
+  localparam PEAK_BINS_W = `BRK_PEAK_BINS_W;
+  localparam PEAK_ANGLES_W = `BRK_PEAK_ANGLES_W;
+  localparam DET_BINS_W = `BRK_DET_BINS_W;
+  localparam DET_ANGLES_W = `BRK_DET_ANGLES_W;
+  localparam SLOT_RANGES_W = `BRK_SLOT_RANGES_W(NUM_SLOTS);
+  localparam SLOT_CENTRES_W = `BRK_SLOT_CENTRES_W(NUM_SLOTS);
+  localparam SLOT_ANGLES_W = `BRK_SLOT_ANGLES_W(NUM_SLOTS);
   localparam COUNT_W = 4;
   localparam SHADOW_W = 7;
   localparam SHADOW_FACTOR_LOG2 = 3;
@@ -195,24 +205,24 @@ module brk_track #(
   assign cv_release_tag = release_tag_reg;
 
   // Detector: CA-CFAR and peak list, then the angle of each peak
-  wire [    3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
-  wire [    7:0] det_mask;
-  wire [    7:0] det_found;
-  wire [8*8-1:0] det_bin;
-  wire [8*4-1:0] peak_angle;
-  wire [    7:0] second_found;
-  wire [8*4-1:0] second_angle;
-  wire           cfar_done;
-  wire           cfar_busy;
-  wire           angle_busy;
-  wire           assoc_busy;
-  reg            peaks_ready_reg;
-  reg            angle_started_reg;
-  wire           angle_start = peaks_ready_reg & last_sample_reg & ~angle_started_reg;
+  wire [              3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
+  wire [    MAX_PEAKS-1:0] det_mask;
+  wire [    MAX_PEAKS-1:0] det_found;
+  wire [  PEAK_BINS_W-1:0] det_bin;
+  wire [PEAK_ANGLES_W-1:0] peak_angle;
+  wire [    MAX_PEAKS-1:0] second_found;
+  wire [PEAK_ANGLES_W-1:0] second_angle;
+  wire                     cfar_done;
+  wire                     cfar_busy;
+  wire                     angle_busy;
+  wire                     assoc_busy;
+  reg                      peaks_ready_reg;
+  reg                      angle_started_reg;
+  wire                     angle_start = peaks_ready_reg & last_sample_reg & ~angle_started_reg;
 
   genvar det;
   generate
-    for (det = 0; det < 8; det = det + 1) begin : g_det_mask
+    for (det = 0; det < MAX_PEAKS; det = det + 1) begin : g_det_mask
       localparam [3:0] DET_ID = det;
       assign det_mask[det] = DET_ID < max_det;
     end
@@ -274,18 +284,20 @@ module brk_track #(
   );
 
   // Detections: each kept peak's first angle, then its second angle if kept
-  wire [    15:0] pair_valid;
-  wire [16*8-1:0] pair_bin;
-  wire [16*4-1:0] pair_angle;
+  wire [MAX_DETS-1:0] pair_valid;
+  wire [DET_BINS_W-1:0] pair_bin;
+  wire [DET_ANGLES_W-1:0] pair_angle;
 
   generate
-    for (det = 0; det < 8; det = det + 1) begin : g_pair
+    for (det = 0; det < MAX_PEAKS; det = det + 1) begin : g_pair
       wire kept = det_found[det] & det_mask[det];
 
       assign pair_valid[2*det] = kept;
       assign pair_valid[2*det+1] = kept & second_found[det];
-      assign pair_bin[2*det*8+:16] = {2{det_bin[det*8+:8]}};
-      assign pair_angle[2*det*4+:8] = {second_angle[det*4+:4], peak_angle[det*4+:4]};
+      assign pair_bin[2*det*RANGE_W+:2*RANGE_W] = {2{det_bin[det*RANGE_W+:RANGE_W]}};
+      assign pair_angle[2*det*FIELD_ANGLE_W+:2*FIELD_ANGLE_W] = {
+        second_angle[det*FIELD_ANGLE_W+:FIELD_ANGLE_W], peak_angle[det*FIELD_ANGLE_W+:FIELD_ANGLE_W]
+      };
     end
   endgenerate
 
@@ -293,10 +305,10 @@ module brk_track #(
   wire [   NUM_SLOTS-1:0] slot_active;
   wire [   NUM_SLOTS-1:0] slot_free;
   wire [   NUM_SLOTS-1:0] slot_expiring;
-  wire [ NUM_SLOTS*9-1:0] slot_centre;
-  wire [ NUM_SLOTS*8-1:0] slot_start;
-  wire [ NUM_SLOTS*9-1:0] slot_last;
-  wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] slot_angle;
+  wire [SLOT_CENTRES_W-1:0] slot_centre;
+  wire [SLOT_RANGES_W-1:0] slot_start;
+  wire [SLOT_CENTRES_W-1:0] slot_last;
+  wire [SLOT_ANGLES_W-1:0] slot_angle;
 
   brk_track_assoc #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -509,16 +521,16 @@ module brk_track #(
       end
 
       // Slot as the association sees it
-      wire [RANGE_W:0] centre = {1'b0, range_reg} + {1'b0, half_span};
+      wire [CENTRE_W-1:0] centre = {1'b0, range_reg} + {1'b0, half_span};
 
       assign slot_active[slot] = ~manual & (state_reg != TS_FREE);
       assign slot_free[slot] = ~manual & (state_reg == TS_FREE);
       assign slot_expiring[slot] = ~manual & ((state_reg == TS_TENTATIVE) |
           ((state_reg == TS_LIVE) & ~held & (picked ? shadowed_out : missed_out)));
-      assign slot_centre[slot*9+:9] = centre;
+      assign slot_centre[slot*CENTRE_W+:CENTRE_W] = centre;
       assign slot_start[slot*RANGE_W+:RANGE_W] = range_reg;
-      assign slot_last[slot*9+:9] = {1'b0, range_reg} + {{(RANGE_W - SPAN_W + 1) {1'b0}}, span_reg} -
-          1'b1;
+      assign slot_last[slot*CENTRE_W+:CENTRE_W] =
+          {1'b0, range_reg} + {{(RANGE_W - SPAN_W + 1) {1'b0}}, span_reg} - 1'b1;
       assign slot_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W] = angle_reg;
     end
   endgenerate

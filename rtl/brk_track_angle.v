@@ -9,17 +9,17 @@ module brk_track_angle #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            start,
-    input  wire [                     3:0] second,
-    input  wire [                     7:0] det_valid,
-    input  wire [                 8*8-1:0] det_bin,
+    input  wire [       `BRK_SECOND_W-1:0] second,
+    input  wire [      `BRK_MAX_PEAKS-1:0] det_valid,
+    input  wire [    `BRK_PEAK_BINS_W-1:0] det_bin,
     output wire                            cv_rd_en,
     output wire [$clog2(NUM_CH)+BIN_W-1:0] cv_rd_addr,
     input  wire [    `BRK_PROF_DATA_W-1:0] cv_rd_data,
     output wire                            vectors_read,
     output wire                            done,
-    output wire [                 8*4-1:0] det_angle,
-    output wire [                     7:0] det_second_valid,
-    output wire [                 8*4-1:0] det_second_angle,
+    output wire [  `BRK_PEAK_ANGLES_W-1:0] det_angle,
+    output wire [      `BRK_MAX_PEAKS-1:0] det_second_valid,
+    output wire [  `BRK_PEAK_ANGLES_W-1:0] det_second_angle,
     output wire                            busy
 );
 

@@ -1,34 +1,39 @@
 // Bracken-RSP tracker association and births
 
+`include "brk_widths.vh"
+
 module brk_track_assoc #(
     parameter NUM_SLOTS = 8
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   start,
-    input  wire [           15:0] det_valid,
-    input  wire [       16*8-1:0] det_bin,
-    input  wire [       16*4-1:0] det_angle,
-    input  wire [  NUM_SLOTS-1:0] slot_active,
-    input  wire [  NUM_SLOTS-1:0] slot_free,
-    input  wire [  NUM_SLOTS-1:0] slot_expiring,
-    input  wire [  NUM_SLOTS-1:0] slot_held,
-    input  wire [NUM_SLOTS*9-1:0] slot_centre,
-    input  wire [NUM_SLOTS*8-1:0] slot_start,
-    input  wire [NUM_SLOTS*9-1:0] slot_last,
-    input  wire [NUM_SLOTS*4-1:0] slot_angle,
-    input  wire [            7:0] gate_range,
-    input  wire [            3:0] gate_angle,
-    output wire                   done,
-    output wire [  NUM_SLOTS-1:0] picked,
-    output wire [  NUM_SLOTS-1:0] assigned,
-    output wire [  NUM_SLOTS-1:0] claimed,
-    output wire [NUM_SLOTS*8-1:0] slot_det_bin,
-    output wire [NUM_SLOTS*4-1:0] slot_det_angle,
-    output wire                   busy
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      start,
+    input  wire [                 `BRK_MAX_DETS-1:0] det_valid,
+    input  wire [               `BRK_DET_BINS_W-1:0] det_bin,
+    input  wire [             `BRK_DET_ANGLES_W-1:0] det_angle,
+    input  wire [                     NUM_SLOTS-1:0] slot_active,
+    input  wire [                     NUM_SLOTS-1:0] slot_free,
+    input  wire [                     NUM_SLOTS-1:0] slot_expiring,
+    input  wire [                     NUM_SLOTS-1:0] slot_held,
+    input  wire [`BRK_SLOT_CENTRES_W(NUM_SLOTS)-1:0] slot_centre,
+    input  wire [ `BRK_SLOT_RANGES_W(NUM_SLOTS)-1:0] slot_start,
+    input  wire [`BRK_SLOT_CENTRES_W(NUM_SLOTS)-1:0] slot_last,
+    input  wire [ `BRK_SLOT_ANGLES_W(NUM_SLOTS)-1:0] slot_angle,
+    input  wire [             `BRK_GATE_RANGE_W-1:0] gate_range,
+    input  wire [             `BRK_GATE_ANGLE_W-1:0] gate_angle,
+    output wire                                      done,
+    output wire [                     NUM_SLOTS-1:0] picked,
+    output wire [                     NUM_SLOTS-1:0] assigned,
+    output wire [                     NUM_SLOTS-1:0] claimed,
+    output wire [ `BRK_SLOT_RANGES_W(NUM_SLOTS)-1:0] slot_det_bin,
+    output wire [ `BRK_SLOT_ANGLES_W(NUM_SLOTS)-1:0] slot_det_angle,
+    output wire                                      busy
 );
 
-  localparam MAX_DET = 16;
+  localparam MAX_DET = `BRK_MAX_DETS;
+  localparam RANGE_W = `BRK_RANGE_W;
+  localparam CENTRE_W = `BRK_CENTRE_W;
+  localparam ANGLE_W = `BRK_ANGLE_W;
   localparam DET_W = 4;
   localparam SLOT_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam DIST_W = 10;
@@ -48,10 +53,10 @@ module brk_track_assoc #(
   reg done_reg;
 
   // Pair under test: gate and distance
-  wire [7:0] pair_bin = det_bin[det_reg*8+:8];
-  wire [3:0] pair_det_angle = det_angle[det_reg*4+:4];
-  wire [8:0] pair_centre = slot_centre[slot_reg*9+:9];
-  wire [3:0] pair_slot_angle = slot_angle[slot_reg*4+:4];
+  wire [RANGE_W-1:0] pair_bin = det_bin[det_reg*RANGE_W+:RANGE_W];
+  wire [ANGLE_W-1:0] pair_det_angle = det_angle[det_reg*ANGLE_W+:ANGLE_W];
+  wire [CENTRE_W-1:0] pair_centre = slot_centre[slot_reg*CENTRE_W+:CENTRE_W];
+  wire [ANGLE_W-1:0] pair_slot_angle = slot_angle[slot_reg*ANGLE_W+:ANGLE_W];
   wire [9:0] range_diff = {2'b00, pair_bin} - {1'b0, pair_centre};
   wire [9:0] range_dist = range_diff[9] ? ~range_diff + 1'b1 : range_diff;
   wire [           4:0] angle_diff = {pair_det_angle[3], pair_det_angle} -
@@ -62,8 +67,8 @@ module brk_track_assoc #(
   wire [DIST_W-1:0] distance = range_dist + {5'd0, angle_dist};
 
   // A held slot picks only inside its own span
-  wire inside_span = (pair_bin >= slot_start[slot_reg*8+:8]) &
-      ({1'b0, pair_bin} <= slot_last[slot_reg*9+:9]);
+  wire inside_span = (pair_bin >= slot_start[slot_reg*RANGE_W+:RANGE_W]) &
+      ({1'b0, pair_bin} <= slot_last[slot_reg*CENTRE_W+:CENTRE_W]);
   wire may_pick = in_gate & (~slot_held[slot_reg] | inside_span);
 
   reg pair_valid_reg;
@@ -145,8 +150,8 @@ module brk_track_assoc #(
   reg [NUM_SLOTS-1:0] free_reg;
   reg [NUM_SLOTS-1:0] claimed_reg;
   reg [NUM_SLOTS*DET_W-1:0] claim_det_reg;
-  reg [NUM_SLOTS*8-1:0] claim_bin_reg;
-  reg [NUM_SLOTS*4-1:0] claim_angle_reg;
+  reg [NUM_SLOTS*RANGE_W-1:0] claim_bin_reg;
+  reg [NUM_SLOTS*ANGLE_W-1:0] claim_angle_reg;
   reg near_claim_reg;
   wire [NUM_SLOTS-1:0] near_claim;
   wire [NUM_SLOTS-1:0] lowest_free = free_reg & ~(free_reg - 1'b1);
@@ -157,8 +162,8 @@ module brk_track_assoc #(
   genvar claim;
   generate
     for (claim = 0; claim < NUM_SLOTS; claim = claim + 1) begin : g_near
-      wire [3:0] claim_angle = claim_angle_reg[claim*4+:4];
-      wire [8:0] claim_diff = {1'b0, pair_bin} - {1'b0, claim_bin_reg[claim*8+:8]};
+      wire [ANGLE_W-1:0] claim_angle = claim_angle_reg[claim*ANGLE_W+:ANGLE_W];
+      wire [8:0] claim_diff = {1'b0, pair_bin} - {1'b0, claim_bin_reg[claim*RANGE_W+:RANGE_W]};
       wire [8:0] claim_range = claim_diff[8] ? ~claim_diff + 1'b1 : claim_diff;
       wire [4:0] claim_angle_diff = {pair_det_angle[3], pair_det_angle} -
           {claim_angle[3], claim_angle};
@@ -191,9 +196,9 @@ module brk_track_assoc #(
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_claim
       always @(posedge clk) begin
         if (claiming & lowest_free[slot]) begin
-          claim_det_reg[slot*DET_W+:DET_W] <= det_reg;
-          claim_bin_reg[slot*8+:8]         <= pair_bin;
-          claim_angle_reg[slot*4+:4]       <= pair_det_angle;
+          claim_det_reg[slot*DET_W+:DET_W]       <= det_reg;
+          claim_bin_reg[slot*RANGE_W+:RANGE_W]   <= pair_bin;
+          claim_angle_reg[slot*ANGLE_W+:ANGLE_W] <= pair_det_angle;
         end
       end
     end
@@ -261,8 +266,8 @@ module brk_track_assoc #(
 
       assign assigned[slot] = won[slot];
       assign claimed[slot] = claimed_reg[slot];
-      assign slot_det_bin[slot*8+:8] = det_bin[det*8+:8];
-      assign slot_det_angle[slot*4+:4] = det_angle[det*4+:4];
+      assign slot_det_bin[slot*RANGE_W+:RANGE_W] = det_bin[det*RANGE_W+:RANGE_W];
+      assign slot_det_angle[slot*ANGLE_W+:ANGLE_W] = det_angle[det*ANGLE_W+:ANGLE_W];
     end
   endgenerate
 

@@ -6,24 +6,24 @@ module brk_track_cfar #(
     parameter NUM_BINS = 256,
     parameter BIN_W    = 8
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    start,
-    input  wire                    bank,
-    input  wire [             3:0] guard,
-    input  wire [             3:0] train,
-    input  wire [             7:0] scale,
-    input  wire [             7:0] min_range,
-    input  wire [             3:0] peak_width,
-    output wire                    hp_rd_en,
-    output wire                    hp_rd_bank,
-    output wire [       BIN_W-1:0] hp_rd_addr,
-    input  wire [`BRK_POWER_W-1:0] hp_rd_data,
-    output wire                    read_done,
-    output wire                    done,
-    output wire [             7:0] det_valid,
-    output wire [         8*8-1:0] det_bin,
-    output wire                    busy
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         start,
+    input  wire                         bank,
+    input  wire [     `BRK_GUARD_W-1:0] guard,
+    input  wire [     `BRK_TRAIN_W-1:0] train,
+    input  wire [`BRK_CFAR_SCALE_W-1:0] scale,
+    input  wire [     `BRK_RANGE_W-1:0] min_range,
+    input  wire [`BRK_PEAK_WIDTH_W-1:0] peak_width,
+    output wire                         hp_rd_en,
+    output wire                         hp_rd_bank,
+    output wire [            BIN_W-1:0] hp_rd_addr,
+    input  wire [     `BRK_POWER_W-1:0] hp_rd_data,
+    output wire                         read_done,
+    output wire                         done,
+    output wire [   `BRK_MAX_PEAKS-1:0] det_valid,
+    output wire [ `BRK_PEAK_BINS_W-1:0] det_bin,
+    output wire                         busy
 );
 
   localparam POWER_W = 56;

@@ -108,11 +108,11 @@ bind brk_track brk_track_checker #(
 );
 
 module brk_track_cfar_checker (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         cand_valid_reg,
-    input wire [  7:0] list_valid_reg,
-    input wire [447:0] list_power_reg
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          cand_valid_reg,
+    input wire [    `BRK_MAX_PEAKS-1:0] list_valid_reg,
+    input wire [`BRK_PEAK_POWERS_W-1:0] list_power_reg
 );
 
   // Sample the reset for the disable conditions, as in the checker above
@@ -126,7 +126,7 @@ module brk_track_cfar_checker (
 
   generate
     genvar entry;
-    for (entry = 0; entry < 7; entry = entry + 1) begin : g_entry
+    for (entry = 0; entry < `BRK_MAX_PEAKS - 1; entry = entry + 1) begin : g_entry
       list_filled_from_top :
       assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           list_valid_reg[entry+1] |-> list_valid_reg[entry]);
@@ -134,7 +134,8 @@ module brk_track_cfar_checker (
       list_sorted :
       assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           list_valid_reg[entry+1] |->
-          list_power_reg[entry*56+:56] >= list_power_reg[(entry+1)*56+:56]);
+          list_power_reg[entry*`BRK_POWER_W+:`BRK_POWER_W] >=
+          list_power_reg[(entry+1)*`BRK_POWER_W+:`BRK_POWER_W]);
     end
   endgenerate
 

@@ -1,9 +1,11 @@
 // Bracken-RSP tracker exact square
 
+`include "brk_widths.vh"
+
 module brk_track_square (
-    input  wire        clk,
-    input  wire [47:0] value,
-    output wire [95:0] square
+    input wire clk,
+    input wire [`BRK_BEAM_W-1:0] value,
+    output wire [`BRK_BEAM_POWER_W-1:0] square
 );
 
   localparam PIECE = 12;

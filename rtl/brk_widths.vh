@@ -42,4 +42,44 @@
 `define BRK_CV_AW(tx, samples) ($clog2(4 * (tx)) + $clog2(samples) - 1)
 `define BRK_RING_AW(slots) ($clog2(slots) + 7)
 
+// Tracker and beamformer fields
+`define BRK_RANGE_W 8
+`define BRK_CENTRE_W (`BRK_RANGE_W + 1)
+`define BRK_SPAN_W 4
+`define BRK_ANGLE_W 4
+`define BRK_GEN_W 8
+`define BRK_SLOT_NUM_W 4
+`define BRK_FILL_W 8
+`define BRK_CENTROID_W 8
+`define BRK_VELOCITY_W `BRK_STFT_LOG2
+`define BRK_CLIP_W 4
+`define BRK_COEF_W 16
+`define BRK_BEAM_W 48
+`define BRK_GUARD_W 4
+`define BRK_TRAIN_W 4
+`define BRK_CFAR_SCALE_W 8
+`define BRK_PEAK_WIDTH_W 4
+`define BRK_SECOND_W 4
+`define BRK_GATE_RANGE_W 8
+`define BRK_GATE_ANGLE_W 4
+`define BRK_MAX_PEAKS 8
+`define BRK_MAX_DETS (2 * `BRK_MAX_PEAKS)
+
+// Tracker and beamformer buses
+`define BRK_SAMPLE_DATA_W (2 * `BRK_RING_W)
+`define BRK_COEF_DATA_W (2 * `BRK_COEF_W)
+`define BRK_BEAM_POWER_W (2 * `BRK_BEAM_W)
+`define BRK_PEAK_BINS_W (`BRK_MAX_PEAKS * `BRK_RANGE_W)
+`define BRK_PEAK_ANGLES_W (`BRK_MAX_PEAKS * `BRK_ANGLE_W)
+`define BRK_PEAK_POWERS_W (`BRK_MAX_PEAKS * `BRK_POWER_W)
+`define BRK_DET_BINS_W (`BRK_MAX_DETS * `BRK_RANGE_W)
+`define BRK_DET_ANGLES_W (`BRK_MAX_DETS * `BRK_ANGLE_W)
+`define BRK_CH_W(tx) ($clog2(4 * (tx)))
+`define BRK_SLOT_W(slots) ($clog2(slots))
+`define BRK_SLOT_RANGES_W(slots) (`BRK_RANGE_W * (slots))
+`define BRK_SLOT_CENTRES_W(slots) (`BRK_CENTRE_W * (slots))
+`define BRK_SLOT_ANGLES_W(slots) (`BRK_ANGLE_W * (slots))
+`define BRK_SLOT_GENS_W(slots) (`BRK_GEN_W * (slots))
+`define BRK_SLOT_FILLS_W(slots) (`BRK_FILL_W * (slots))
+
 `endif
