@@ -102,13 +102,17 @@ Slots that this hop's update frees (a tentative slot that gets no detection,
 or a live slot that picked nothing and reaches ``DEATH``) count as free for
 the births of the same hop, as the order of the rules in the specification
 requires. A live slot whose pick went to another slot is shadowed and keeps
-its miss count. While the pairs are tested, every detection inside the gate
-of a slot taking part is marked, and a marked detection claims no slot. A
-held slot's pick is further limited to its own span, while its full gate
-still marks detections. In the first cycle of a detection's birth step it
-is compared with the positions of the detections that claimed a slot
-earlier in the run, and in the second it claims a slot unless one of them
-is within the gates.
+its miss count. It adds one to its own 7-bit shadow count instead, which is
+cleared when the slot is claimed or is assigned and moves, and it is freed
+when the count reaches 8 DEATH (``DEATH`` shifted left by three). A slot freed
+this way also counts as free for the births of the same hop, so the occupant
+it hid can claim it at once. While the pairs are tested, every detection
+inside the gate of a slot taking part is marked, and a marked detection claims
+no slot. A held slot's pick is further limited to its own span, while its full
+gate still marks detections. In the first cycle of a detection's birth step it
+is compared with the positions of the detections that claimed a slot earlier
+in the run, and in the second it claims a slot unless one of them is within
+the gates.
 
 Slot entries
 ------------
@@ -149,20 +153,23 @@ occupants at different angles, random CFAR, detection, gate, birth and death
 settings and random held flags. The testbench compares the table after every
 swap with a model written from the specification, checks that the table
 changes only at the end of an ack cycle, and counts the channel-vector
-releases and their tags against the samples. It fails when the tracker runs
-see no detection, birth, death, held slot, pair of equal peaks, equal beam power,
-second angle, birth kept out by a gate or by an earlier claim, gated
-detection outside a held slot's span or peak below the minimum range, or
-(with more than two slots) no shared detection or shadowed slot.
+releases and their tags against the samples. It fails when the tracker runs,
+the directed runs below included, see no detection, birth, death, death after
+shadowed runs, held slot, pair of equal peaks, equal beam power, second angle,
+birth kept out by a gate or by an earlier claim, gated detection outside a
+held slot's span or peak below the minimum range, or (with more than two
+slots) no shared detection or shadowed slot.
 
 Directed cases follow. ``dv/unit/track/directed.py`` holds a second,
-independent implementation of the detection and association rules in
-Python. It writes the hop powers, channel vectors, held flags and expected
-tables of fifteen short runs, and the testbench checks every slot of every
-table against them. The runs cover two occupants in one range bin, the
-second angle at the largest SECOND that keeps it, at one more and switched
-off, a target one bin below the minimum range, at it and at bin 0 with a
-minimum range of 0, three peak widths, a weak occupant beside a strong one,
-a shadowed slot, a birth kept out by a gate, a held slot that leaves a
-detection outside its span to a farther slot, and the two body peaks of a
-newcomer, which start one track.
+independent implementation of the detection and association rules in Python.
+It writes the hop powers, channel vectors, held flags and expected tables of
+sixteen short runs, and the testbench checks every slot of every table against
+them. The runs cover two occupants in one range bin, the second angle at the
+largest SECOND that keeps it, at one more and switched off, a target one bin
+below the minimum range, at it and at bin 0 with a minimum range of 0, three
+peak widths, a weak occupant beside a strong one, a shadowed slot, a slot left
+on a stronger occupant's detection after a weaker occupant walked through its
+peak (it dies after 8 DEATH shadowed runs and the weaker occupant claims it
+again), a birth kept out by a gate, a held slot that leaves a detection
+outside its span to a farther slot, and the two body peaks of a newcomer,
+which start one track.
