@@ -355,10 +355,11 @@ Tracker and large-build tests
 These tests run the tracker on walking, falling and crossing occupants and
 compare every record, column and ring sample with the model, as the other
 top-level tests do. They are registered in ``dv/tb/tracker.mk``. Every
-scenario sets ``TRACK_EN`` with ``MAX_DET`` at its reset value of 8 and its
-own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and deaths
-show in the records as changes of the live flag and the generation.
-``DETECT`` stays at its reset value. Because the range window is applied
+scenario but the shadowed-slot cases sets ``TRACK_EN`` with ``MAX_DET`` 8
+and its own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and
+deaths show in the records as changes of the live flag and the generation.
+The shadowed-slot cases set ``TRACK_EN`` only and leave every other tracker
+register at its reset value. ``DETECT`` stays at its reset value. Because the range window is applied
 after the mean is removed, a strong moving occupant leaves a small, changing
 residue at range bin 0, and the reset ``MIN_RANGE`` of 4 keeps CFAR off it.
 
@@ -371,6 +372,15 @@ body's range extent (head to feet, which spans about 15 bins for a sensor
 above the occupant) and its angle within one bin of the chest's angle bin.
 The check also fails unless the chests pass each other in range within the
 window, by at least the closing the case asks for.
+
+A shadowed-slot check (``retracked``) follows a weaker occupant that passes
+through a stronger one's range bin at the same angle. The two have met when
+their range bins come within 2 bins, and the weaker one has left when it is
+13 bins away again, one more than the reset range gate, because a detection
+inside a gate never claims a slot. Within 32 hops (0.1 s) of leaving, one
+live tracked slot generation must reach the weaker occupant's range bins, with
+its angle within one bin, and stay on it to the last hop. A body is placed by
+its torso (head to pelvis) and a reflector of the scene by its one point.
 
 .. list-table::
    :header-rows: 1
@@ -447,6 +457,17 @@ window, by at least the closing the case asks for.
        peak below ``MIN_RANGE`` in every hop when ``MIN_RANGE`` is left out,
        and no tracked slot centred below it, with a tracked slot live in at
        least ten hops.
+   * - ``top-trk-small-shadow``
+     - 124
+     - A reflector of reflectivity 3 vibrating at range bin 66.7 and a
+       reflector of reflectivity 1 approaching at 4 m/s, both in angle bin 0.
+       The weaker reflector is tracked from hop 3, meets the stronger one at
+       hop 38 and leaves it at hop 84, so the check needs it tracked again
+       by hop 116.
+   * - ``top-large-trk-shadow``
+     - 124
+     - The same in the large build, with slots 2 to 7 manual, so that only
+       two slots are tracked as in the small build.
 
 The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
 build) each when run three at a time on the shared machine.

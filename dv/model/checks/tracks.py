@@ -126,3 +126,98 @@ def minimum_range(case_dir, all_records, options, log):
     if len(tracked) < options.get("min_tracked_hops", 1):
         failures.append(f"a tracked slot is live in {len(tracked)} hops only")
     return failures
+
+
+TORSO = ("head", "chest", "abdomen", "pelvis")
+
+
+def occupant_places(spec, hops, names):
+    """Centre range bin, range extent and angle bin of named occupants when each table is formed.
+
+    A body is placed by its torso (head to pelvis) and its chest's angle, a
+    fixed or moving target of the scene (target0, target1, ...) by its one
+    point.
+    """
+    channels = 4 * BUILDS[spec["build"]]["num_tx"]
+    scene = Scene(spec["scene"], np.random.default_rng(spec.get("seed", 1)))
+    start = spec["scene"].get("start_time", 0.0)
+    places = {name: {} for name in names}
+    for h in hops:
+        points = scene.points(start + (16 * h - 1) * SLOW_TIME_PERIOD)
+        for name in names:
+            target = [p[1] for p in points if p[0] == name]
+            torso = [p[1] for p in points if p[0] in (f"{name}.{part}" for part in TORSO)]
+            centre = target[0] if target else next((p[1] for p in points if p[0] == f"{name}.chest"), None)
+            if centre is None:
+                raise CheckError(f"the scene has no body or target named {name}")
+            ranges = [float(range_bin(p)) for p in (target or torso)]
+            places[name][h] = (float(range_bin(centre)), min(ranges), max(ranges),
+                               angle_bin(centre, channels))
+    return places
+
+
+def covering_slots(chosen, place, range_tolerance, angle_tolerance):
+    """(slot, generation) of the live tracked slots whose span reaches an occupant at its angle."""
+    _, nearest, farthest, angle = place
+    return {(r["slot"], r["generation"]) for r in chosen
+            if r["live"] and not r["manual"]
+            and r["range_start"] <= farthest + range_tolerance
+            and r["range_start"] + r["span"] - 1 >= nearest - range_tolerance
+            and abs(r["angle"] - angle) <= angle_tolerance}
+
+
+def retracked(spec, all_records, options, log):
+    """A weaker occupant that passed through a stronger one's peak is tracked again after leaving it.
+
+    The occupants meet when their centres come within the meeting distance,
+    and the weaker one has left when it is the clearing distance away again.
+    Within the allowed hops after that, one live tracked slot generation must
+    reach the weaker occupant's range extent at its angle, and it must stay on
+    it to the end of the records.
+    """
+    weak, strong = options["weaker"], options["stronger"]
+    run = options.get("run", 0)
+    range_tolerance = options.get("range_tolerance", 0)
+    angle_tolerance = options.get("angle_tolerance", 1)
+    hops = sorted({r["hop"] for r in all_records if r["run"] == run})
+    if not hops or hops != list(range(hops[0], hops[-1] + 1)):
+        raise CheckError(f"records of run {run} do not cover a contiguous hop range")
+    places = occupant_places(spec, hops, [weak, strong])
+    by_hop = {h: [r for r in all_records if r["hop"] == h and r["run"] == run] for h in hops}
+
+    # Find the meeting and the leaving in the plant's geometry
+    gaps = {h: places[weak][h][0] - places[strong][h][0] for h in hops}
+    met = next((h for h in hops if abs(gaps[h]) <= options["meet"]), None)
+    if met is None:
+        smallest = min(abs(g) for g in gaps.values())
+        return [f"the occupants come no closer than {smallest:.1f} bins, the case asks for "
+                f"{options['meet']}"]
+    left = next((h for h in hops if h > met and abs(gaps[h]) >= options["clear"]), None)
+    if left is None:
+        return [f"{weak} does not get {options['clear']} bins from {strong} after meeting it "
+                f"at hop {met}"]
+    deadline = left + options["within"]
+    log(f"{weak} meets {strong} at hop {met} (at range bins {places[weak][met][0]:.1f} and "
+        f"{places[strong][met][0]:.1f}) and leaves at hop {left} ({abs(gaps[left]):.1f} bins), "
+        f"so it must be tracked by hop {deadline} and to hop {hops[-1]}")
+    if deadline > hops[-1]:
+        return [f"the records end at hop {hops[-1]}, before the deadline at hop {deadline}"]
+
+    # Report who followed the weaker occupant before the meeting
+    before = [h for h in hops if h < met
+              and covering_slots(by_hop[h], places[weak][h], range_tolerance, angle_tolerance)]
+    log(f"{weak} has a live tracked slot on it at {len(before)} of {met - hops[0]} hops "
+        f"before the meeting")
+
+    # One slot generation must reach the weaker occupant by the deadline and stay
+    sets = {h: covering_slots(by_hop[h], places[weak][h], range_tolerance, angle_tolerance)
+            for h in range(left, hops[-1] + 1)}
+    for h in range(left, deadline + 1):
+        kept = set.intersection(*(sets[k] for k in range(h, hops[-1] + 1)))
+        if kept:
+            log(f"{weak}: slot and generation {sorted(kept)} on it from hop {h} to {hops[-1]}, "
+                f"{h - left} hops after leaving")
+            return []
+    bare = [h for h in sets if not sets[h]]
+    return [f"{weak}: no live tracked slot stays on it from hop {deadline} or earlier to hop "
+            f"{hops[-1]} (no slot on it at {len(bare)} of {len(sets)} hops after leaving)"]
