@@ -27,6 +27,7 @@ class TrackSlot:
         self.span = 4
         self.angle = 0
         self.misses = 0
+        self.shadows = 0
         self.hits = 0
         self.claimed = False
 
@@ -148,14 +149,22 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
                 if not held[i]:
                     slot.move(r_d, a_d)
                     slot.misses = 0
+                    slot.shadows = 0
             else:
                 slot.hits += 1
                 slot.move(r_d, a_d)
                 if slot.hits >= p["birth"]:
                     slot.kind = LIVE
                     slot.misses = 0
+                    slot.shadows = 0
+        elif slot.kind == LIVE and shadowed:
+            # A shadowed slot dies after 8 DEATH shadowed runs, so it cannot stay on another's detection
+            if not held[i]:
+                slot.shadows += 1
+                if slot.shadows >= 8 * p["death"]:
+                    slot.kind = FREE
         elif slot.kind == LIVE:
-            if not held[i] and not shadowed:
+            if not held[i]:
                 slot.misses += 1
                 if slot.misses >= p["death"]:
                     slot.kind = FREE
@@ -179,6 +188,7 @@ def track_hop(slots, tracked, held, power, y_re, y_im, steer, p):
         slot.kind = TENTATIVE
         slot.hits = 1
         slot.misses = 0
+        slot.shadows = 0
         slot.span = p["default_span"]
         slot.move(r_d, a_d)
         if slot.hits >= p["birth"]:

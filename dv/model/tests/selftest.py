@@ -729,6 +729,39 @@ def test_tracker():
     check((shadow[1].range_start, shadow[1].misses) == (21, 0), "the nearer slot takes the detection")
     check(shadow[2].kind == "free", "the shared detection claimed a slot")
 
+    step("a shadowed slot dies after 8 DEATH shadowed runs, counted apart from its misses")
+    power, y_re, y_im = scene([(23, 50000, 0)])
+    empty = scene([])
+    shadow = [track.TrackSlot() for _ in range(2)]
+    for slot, start in zip(shadow, (24, 20)):
+        slot.kind, slot.range_start, slot.span = "live", start, 4
+    rule = dict(p, death=2)
+    for run in range(15):
+        track.track_hop(shadow, [True] * 2, [0] * 2, power, y_re, y_im, steer, rule)
+    check((shadow[0].kind, shadow[0].shadows, shadow[0].misses) == ("live", 15, 0),
+          f"after 15 shadowed runs: {shadow[0].kind}, {shadow[0].shadows} shadowed, "
+          f"{shadow[0].misses} misses")
+    track.track_hop(shadow, [True] * 2, [0] * 2, *empty, steer, rule)
+    check((shadow[0].kind, shadow[0].shadows, shadow[0].misses) == ("live", 15, 1),
+          "a coasting run adds a miss and keeps the shadow count")
+    track.track_hop(shadow, [True] * 2, [1, 0], power, y_re, y_im, steer, rule)
+    check((shadow[0].kind, shadow[0].shadows) == ("live", 15), "a held slot counted a shadowed run")
+    track.track_hop(shadow, [True] * 2, [0] * 2, power, y_re, y_im, steer, rule)
+    check(shadow[0].kind == "free", f"alive after {shadow[0].shadows} shadowed runs at DEATH 2")
+    check((shadow[1].kind, shadow[1].range_start) == ("live", 21), "the owner of the detection died")
+    shadow[0].kind, shadow[0].range_start, shadow[0].misses, shadow[0].shadows = "live", 24, 1, 9
+    power, y_re, y_im = scene([(25, 50000, 0)])
+    shadow[1].range_start = 18
+    track.track_hop(shadow, [True] * 2, [0] * 2, power, y_re, y_im, steer, rule)
+    check((shadow[0].range_start, shadow[0].misses, shadow[0].shadows) == (23, 0, 0),
+          "an assigned run clears both counts")
+    shadow[0].shadows = 14
+    track.track_hop(shadow, [True] * 2, [0] * 2, power, y_re, y_im, steer, dict(p, death=1))
+    check(shadow[0].kind == "live" and shadow[0].shadows == 0, "assigned slot counted as shadowed")
+    shadow[0].shadows, shadow[0].range_start, shadow[1].range_start = 14, 30, 23
+    track.track_hop(shadow, [True] * 2, [0] * 2, power, y_re, y_im, steer, dict(p, death=1))
+    check(shadow[0].kind == "free", "a lower DEATH must act at once on a shadow count past 8 DEATH")
+
     step("a held slot picks only inside its span")
     held_slots = [track.TrackSlot() for _ in range(3)]
     held_slots[0].kind, held_slots[0].range_start, held_slots[0].span = "live", 20, 4
