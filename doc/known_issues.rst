@@ -141,27 +141,17 @@ other kind is not excused.
      - Both are proved equivalent with SymbiYosys under an input rule (lane
        b follows lane a; the ramp spacing exceeds the tolerance by at least
        2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
-   * - Shadowed slots that add no misses
+   * - Shadow limit against long merges
      - Weakness
-     - A shadowed live slot adds no miss and keeps picking the detection
-       nearest to it. When a weaker occupant walks into a stronger one's peak
-       at the same angle and out again, its frozen slot still picks the
-       stronger occupant's detection and is shadowed every run, and the
-       weaker occupant's own peak lies inside that slot's gate, so it claims
-       no slot. The weaker occupant is then not tracked again while the
-       stronger one stays within the gate, and the frozen slot does not die.
-       Found by a design review worked from the specification; no test
-       shows it. A second pick for shadowed slots among the detections left
-       over was tried in the model and made the small-build full-length
-       crossing swap its two tracks, so it is not in the specification.
-   * - ``test-top-trk-small-shadow`` and ``test-top-large-trk-shadow``
-     - Failing test
-     - A weaker reflector that passes through a stronger one's range bin at
-       the same angle is not tracked again after it leaves. Its slot stays
-       on the stronger reflector's detection, shadowed on every run, and
-       never dies, and no other tracked slot is free (the weakness above).
-       Both tests match the model on every output and fail only their case
-       check.
+     - A shadowed slot dies after 8 DEATH shadowed runs, 64 at the reset
+       DEATH of 8. Two walkers that share one peak for longer lose the
+       hidden walker's track, and it is born again with a new generation
+       once its peak returns. In the full-length crossings (``make
+       model-full-length``) the longest stretch of one slot between two
+       assignments was 56 shadowed runs in the small build and 60 in the
+       large build, counted with a copy of the model that logs the shadow
+       count. A slower crossing, or a DEATH below 8, can therefore end a
+       walker's track during the merge.
    * - Angle resolution of the small build
      - Weakness
      - The four-channel angle step cannot separate two occupants about 1.4
