@@ -189,11 +189,15 @@ no test was run for these rows.
        31 no slot is free. Slot 1 stays live on P while P stays near, and Q
        is never tracked again.
      - Serious
-     - None yet. The proposed second pick of a shadowed slot among the
-       detections left in its gate made the small-build crossing swap its two
-       tracks in the model, so the rule is unchanged and the case is a known
-       issue (shadowed slots that add no misses).
-     - not covered
+     - A shadowed live slot that is not held counts its shadowed runs and
+       dies when the count reaches 8 DEATH. Slot 1 is then free, and Q's
+       detection claims it once Q is outside slot 0's gate. The full-length
+       crossings of both builds still keep both tracks (``make
+       model-full-length``).
+     - ``test-top-trk-small-shadow`` and ``test-top-large-trk-shadow``
+       (the weaker reflector tracked again 13 hops after it leaves),
+       ``test-track_small`` and ``test-track_large`` (this case at bin
+       level, slot 1 freed and claimed by Q)
    * - R3-2
      - Small build. P has fallen, and slot 0 is held in ALARM at bin 60.
        Caregiver Q, in slot 1, kneels at bin 63 within PEAK bins of P's
