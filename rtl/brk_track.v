@@ -42,10 +42,22 @@ module brk_track #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
-  localparam RANGE_W = 8;
-  localparam SPAN_W = 4;
-  localparam FIELD_ANGLE_W = 4;
+  localparam RANGE_W = `BRK_RANGE_W;
+  localparam CENTRE_W = `BRK_CENTRE_W;
+  localparam SPAN_W = `BRK_SPAN_W;
+  localparam FIELD_ANGLE_W = `BRK_ANGLE_W;
+  localparam MAX_PEAKS = `BRK_MAX_PEAKS;
+  localparam MAX_DETS = `BRK_MAX_DETS;
+  localparam PEAK_BINS_W = `BRK_PEAK_BINS_W;
+  localparam PEAK_ANGLES_W = `BRK_PEAK_ANGLES_W;
+  localparam DET_BINS_W = `BRK_DET_BINS_W;
+  localparam DET_ANGLES_W = `BRK_DET_ANGLES_W;
+  localparam SLOT_RANGES_W = `BRK_SLOT_RANGES_W(NUM_SLOTS);
+  localparam SLOT_CENTRES_W = `BRK_SLOT_CENTRES_W(NUM_SLOTS);
+  localparam SLOT_ANGLES_W = `BRK_SLOT_ANGLES_W(NUM_SLOTS);
   localparam COUNT_W = 4;
+  localparam SHADOW_W = 7;
+  localparam SHADOW_FACTOR_LOG2 = 3;
   localparam STATE_W = 2;
 
   // Tracked slot states
@@ -82,6 +94,7 @@ module brk_track #(
   wire                               track_en = cfg_reg[HC_TRACK_EN];
   wire [                COUNT_W-1:0] birth_count = cfg_reg[HC_BIRTH_LSB+:COUNT_W];
   wire [                COUNT_W-1:0] death_count = cfg_reg[HC_DEATH_LSB+:COUNT_W];
+  wire [               SHADOW_W-1:0] shadow_limit = {death_count, {SHADOW_FACTOR_LOG2{1'b0}}};
   wire [                 SPAN_W-1:0] default_span = cfg_reg[HC_SPAN_LSB+:SPAN_W];
 
   // Tracker core hand-off
@@ -192,24 +205,24 @@ module brk_track #(
   assign cv_release_tag = release_tag_reg;
 
   // Detector: CA-CFAR and peak list, then the angle of each peak
-  wire [    3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
-  wire [    7:0] det_mask;
-  wire [    7:0] det_found;
-  wire [8*8-1:0] det_bin;
-  wire [8*4-1:0] peak_angle;
-  wire [    7:0] second_found;
-  wire [8*4-1:0] second_angle;
-  wire           cfar_done;
-  wire           cfar_busy;
-  wire           angle_busy;
-  wire           assoc_busy;
-  reg            peaks_ready_reg;
-  reg            angle_started_reg;
-  wire           angle_start = peaks_ready_reg & last_sample_reg & ~angle_started_reg;
+  wire [              3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
+  wire [    MAX_PEAKS-1:0] det_mask;
+  wire [    MAX_PEAKS-1:0] det_found;
+  wire [  PEAK_BINS_W-1:0] det_bin;
+  wire [PEAK_ANGLES_W-1:0] peak_angle;
+  wire [    MAX_PEAKS-1:0] second_found;
+  wire [PEAK_ANGLES_W-1:0] second_angle;
+  wire                     cfar_done;
+  wire                     cfar_busy;
+  wire                     angle_busy;
+  wire                     assoc_busy;
+  reg                      peaks_ready_reg;
+  reg                      angle_started_reg;
+  wire                     angle_start = peaks_ready_reg & last_sample_reg & ~angle_started_reg;
 
   genvar det;
   generate
-    for (det = 0; det < 8; det = det + 1) begin : g_det_mask
+    for (det = 0; det < MAX_PEAKS; det = det + 1) begin : g_det_mask
       localparam [3:0] DET_ID = det;
       assign det_mask[det] = DET_ID < max_det;
     end
@@ -271,18 +284,20 @@ module brk_track #(
   );
 
   // Detections: each kept peak's first angle, then its second angle if kept
-  wire [    15:0] pair_valid;
-  wire [16*8-1:0] pair_bin;
-  wire [16*4-1:0] pair_angle;
+  wire [MAX_DETS-1:0] pair_valid;
+  wire [DET_BINS_W-1:0] pair_bin;
+  wire [DET_ANGLES_W-1:0] pair_angle;
 
   generate
-    for (det = 0; det < 8; det = det + 1) begin : g_pair
+    for (det = 0; det < MAX_PEAKS; det = det + 1) begin : g_pair
       wire kept = det_found[det] & det_mask[det];
 
       assign pair_valid[2*det] = kept;
       assign pair_valid[2*det+1] = kept & second_found[det];
-      assign pair_bin[2*det*8+:16] = {2{det_bin[det*8+:8]}};
-      assign pair_angle[2*det*4+:8] = {second_angle[det*4+:4], peak_angle[det*4+:4]};
+      assign pair_bin[2*det*RANGE_W+:2*RANGE_W] = {2{det_bin[det*RANGE_W+:RANGE_W]}};
+      assign pair_angle[2*det*FIELD_ANGLE_W+:2*FIELD_ANGLE_W] = {
+        second_angle[det*FIELD_ANGLE_W+:FIELD_ANGLE_W], peak_angle[det*FIELD_ANGLE_W+:FIELD_ANGLE_W]
+      };
     end
   endgenerate
 
@@ -290,10 +305,10 @@ module brk_track #(
   wire [   NUM_SLOTS-1:0] slot_active;
   wire [   NUM_SLOTS-1:0] slot_free;
   wire [   NUM_SLOTS-1:0] slot_expiring;
-  wire [ NUM_SLOTS*9-1:0] slot_centre;
-  wire [ NUM_SLOTS*8-1:0] slot_start;
-  wire [ NUM_SLOTS*9-1:0] slot_last;
-  wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] slot_angle;
+  wire [SLOT_CENTRES_W-1:0] slot_centre;
+  wire [SLOT_RANGES_W-1:0] slot_start;
+  wire [SLOT_CENTRES_W-1:0] slot_last;
+  wire [SLOT_ANGLES_W-1:0] slot_angle;
 
   brk_track_assoc #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -338,6 +353,7 @@ module brk_track #(
       reg  [FIELD_ANGLE_W-1:0] angle_reg;
       reg  [      COUNT_W-1:0] hits_reg;
       reg  [      COUNT_W-1:0] misses_reg;
+      reg  [     SHADOW_W-1:0] shadow_reg;
 
       wire [        GEN_W-1:0] gen = entry_reg[TT_GEN_LSB+:GEN_W];
 
@@ -374,12 +390,16 @@ module brk_track #(
           claim_diff[RANGE_W] ? {RANGE_W{1'b0}} : claim_diff[RANGE_W-1:0];
       wire [COUNT_W-1:0] hits_plus = hits_reg + 1'b1;
       wire [COUNT_W-1:0] misses_plus = misses_reg + 1'b1;
+      wire [SHADOW_W-1:0] shadow_plus = shadow_reg + 1'b1;
+      wire missed_out = misses_plus >= death_count;
+      wire shadowed_out = shadow_plus >= shadow_limit;
       reg [STATE_W-1:0] state_next;
       reg [RANGE_W-1:0] range_next;
       reg [SPAN_W-1:0] span_next;
       reg [FIELD_ANGLE_W-1:0] angle_next;
       reg [COUNT_W-1:0] hits_next;
       reg [COUNT_W-1:0] misses_next;
+      reg [SHADOW_W-1:0] shadow_next;
 
       always @* begin
         state_next  = state_reg;
@@ -388,15 +408,20 @@ module brk_track #(
         angle_next  = angle_reg;
         hits_next   = hits_reg;
         misses_next = misses_reg;
+        shadow_next = shadow_reg;
         case (state_reg)
           TS_LIVE: begin
             if (assigned & ~held) begin
               range_next  = moved_start;
               angle_next  = assigned_angle;
               misses_next = {COUNT_W{1'b0}};
+              shadow_next = {SHADOW_W{1'b0}};
             end else if (~picked & ~held) begin
               misses_next = misses_plus;
-              if (misses_plus >= death_count) state_next = TS_FREE;
+              if (missed_out) state_next = TS_FREE;
+            end else if (~assigned & ~held) begin
+              shadow_next = shadow_plus;
+              if (shadowed_out) state_next = TS_FREE;
             end
           end
           TS_TENTATIVE: begin
@@ -419,6 +444,7 @@ module brk_track #(
           angle_next  = assigned_angle;
           hits_next   = {{(COUNT_W - 1) {1'b0}}, 1'b1};
           misses_next = {COUNT_W{1'b0}};
+          shadow_next = {SHADOW_W{1'b0}};
         end
       end
 
@@ -470,6 +496,7 @@ module brk_track #(
           angle_reg  <= {FIELD_ANGLE_W{1'b0}};
           hits_reg   <= {COUNT_W{1'b0}};
           misses_reg <= {COUNT_W{1'b0}};
+          shadow_reg <= {SHADOW_W{1'b0}};
         end else if (core_assoc_done & ~manual) begin
           state_reg  <= state_next;
           range_reg  <= range_next;
@@ -477,6 +504,7 @@ module brk_track #(
           angle_reg  <= angle_next;
           hits_reg   <= hits_next;
           misses_reg <= misses_next;
+          shadow_reg <= shadow_next;
         end
       end
 
@@ -493,16 +521,16 @@ module brk_track #(
       end
 
       // Slot as the association sees it
-      wire [RANGE_W:0] centre = {1'b0, range_reg} + {1'b0, half_span};
+      wire [CENTRE_W-1:0] centre = {1'b0, range_reg} + {1'b0, half_span};
 
       assign slot_active[slot] = ~manual & (state_reg != TS_FREE);
       assign slot_free[slot] = ~manual & (state_reg == TS_FREE);
       assign slot_expiring[slot] = ~manual & ((state_reg == TS_TENTATIVE) |
-          ((state_reg == TS_LIVE) & ~held & ~picked & (misses_plus >= death_count)));
-      assign slot_centre[slot*9+:9] = centre;
+          ((state_reg == TS_LIVE) & ~held & (picked ? shadowed_out : missed_out)));
+      assign slot_centre[slot*CENTRE_W+:CENTRE_W] = centre;
       assign slot_start[slot*RANGE_W+:RANGE_W] = range_reg;
-      assign slot_last[slot*9+:9] = {1'b0, range_reg} + {{(RANGE_W - SPAN_W + 1) {1'b0}}, span_reg} -
-          1'b1;
+      assign slot_last[slot*CENTRE_W+:CENTRE_W] =
+          {1'b0, range_reg} + {{(RANGE_W - SPAN_W + 1) {1'b0}}, span_reg} - 1'b1;
       assign slot_angle[slot*FIELD_ANGLE_W+:FIELD_ANGLE_W] = angle_reg;
     end
   endgenerate
