@@ -5,7 +5,8 @@
 module brk_clutter_checker #(
     parameter NUM_TX           = 2,
     parameter SAMPLES_PER_RAMP = 512,
-    parameter NUM_SLOTS        = 8
+    parameter NUM_SLOTS        = 8,
+    parameter HP_AW            = 8
 ) (
     input wire                                            clk,
     input wire                                            rst_n,
@@ -19,8 +20,13 @@ module brk_clutter_checker #(
     input wire                                            param_push,
     input wire                                            chirp_start,
     input wire [                                     2:0] param_count_reg,
+    input wire                                            run_start,
+    input wire                                            push_hop_start,
+    input wire [                          `BRK_HOP_W-1:0] push_hop,
     input wire                                            prof_valid,
     input wire                                            prof_lane,
+    input wire                                            prof_bank,
+    input wire                                            prof_fresh,
     input wire                                            prof_frame,
     input wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] prof_bin,
     input wire                                            bf_cv_rd_en,
@@ -39,7 +45,11 @@ module brk_clutter_checker #(
     input wire                                            bg_hold_valid,
     input wire                                            power_rd_en,
     input wire                                            power_rd_bank,
+    input wire [        `BRK_BIN_W(SAMPLES_PER_RAMP)-1:0] power_rd_addr,
     input wire [                                     1:0] hp_port_rd_en,
+    input wire [                                     1:0] hp_port_en,
+    input wire [                                     1:0] hp_port_we,
+    input wire [                             2*HP_AW-1:0] hp_port_addr,
     input wire [                                     1:0] hp_hold_valid,
     input wire                                            hp_rd_en,
     input wire                                            hp_rd_bank,
@@ -198,6 +208,96 @@ module brk_clutter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       bg_hold_valid |-> !bg_rd_en && !bg_wr_en);
 
+  // Hop start: the first complete chirp after a reset or a run start starts
+  // its hop's sum, and after that every chirp whose hop differs from the last
+  // complete chirp's. A stop inside a hop leaves no state that the next run's
+  // hop 0 could add to.
+  logic                  pushed_since_start;
+  logic [`BRK_HOP_W-1:0] pushed_hop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushed_since_start <= 1'b0;
+    end else if (param_push) begin
+      pushed_since_start <= 1'b1;
+      pushed_hop <= push_hop;
+    end else if (run_start) begin
+      pushed_since_start <= 1'b0;
+    end
+  end
+
+  hop_start_after_run_start :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      param_push && (run_start || !pushed_since_start) |-> push_hop_start);
+
+  hop_start_on_new_hop :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      param_push && !run_start && pushed_since_start |->
+      push_hop_start == (push_hop != pushed_hop));
+
+  // Hop-power schedule: each bin's word of the chirp's bank is taken at lane
+  // b, read 10 cycles later unless the chirp starts its hop, and written
+  // exactly once 15 or 16 cycles after lane b, before the bin is taken again.
+  // The tracker reads a bank only while none of its words is owed a write.
+  localparam HP_WORDS = 1 << HP_AW;
+  localparam POWER_READ_AGE = 10;
+  localparam POWER_WRITE_AGE_MIN = 15;
+  localparam POWER_WRITE_AGE_MAX = 16;
+
+  logic        [HP_WORDS-1:0] power_pending                         [2];
+  logic        [HP_WORDS-1:0] power_fresh                           [2];
+  int unsigned                power_taken_at                        [2] [HP_WORDS];
+  wire                        power_taken = prof_valid && prof_lane;
+  wire         [   HP_AW-1:0] power_bin = HP_AW'(prof_bin);
+  wire         [   HP_AW-1:0] power_rd_word = HP_AW'(power_rd_addr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      power_pending <= '{default: '0};
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (hp_port_en[b] && hp_port_we[b]) power_pending[b][hp_port_addr[b*HP_AW+:HP_AW]] <= 1'b0;
+      end
+      if (power_taken) begin
+        power_pending[prof_bank][power_bin]  <= 1'b1;
+        power_fresh[prof_bank][power_bin]    <= prof_fresh;
+        power_taken_at[prof_bank][power_bin] <= now;
+      end
+    end
+  end
+
+  hop_power_read_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      power_rd_en |-> power_pending[power_rd_bank][power_rd_word] &&
+      !power_fresh[power_rd_bank][power_rd_word] &&
+      now - power_taken_at[power_rd_bank][power_rd_word] == POWER_READ_AGE);
+
+  hop_power_update_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      power_taken |-> !power_pending[prof_bank][power_bin] ||
+      (hp_port_en[prof_bank] && hp_port_we[prof_bank] &&
+       hp_port_addr[prof_bank*HP_AW+:HP_AW] == power_bin));
+
+  hop_power_written_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      !busy |-> power_pending[0] == '0 && power_pending[1] == '0);
+
+  hop_power_read_of_settled_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      hp_rd_en |-> power_pending[hp_rd_bank] == '0);
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_power_write
+      wire [HP_AW-1:0] word = hp_port_addr[bank*HP_AW+:HP_AW];
+
+      hop_power_write_of_pending_word :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+          hp_port_en[bank] && hp_port_we[bank] |-> power_pending[bank][word] &&
+          now - power_taken_at[bank][word] >= POWER_WRITE_AGE_MIN &&
+          now - power_taken_at[bank][word] <= POWER_WRITE_AGE_MAX);
+    end
+  endgenerate
+
   // Hop done bookkeeping
   one_hop_done_pending :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
@@ -218,7 +318,8 @@ endmodule
 bind brk_clutter brk_clutter_checker #(
     .NUM_TX          (NUM_TX),
     .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
-    .NUM_SLOTS       (NUM_SLOTS)
+    .NUM_SLOTS       (NUM_SLOTS),
+    .HP_AW           (HP_AW)
 ) u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -232,8 +333,13 @@ bind brk_clutter brk_clutter_checker #(
     .param_push     (param_push),
     .chirp_start    (chirp_start),
     .param_count_reg(param_count_reg),
+    .run_start      (run_start),
+    .push_hop_start (push_hop_start),
+    .push_hop       (desc_data[DESC_HOP_LSB+:HOP_W]),
     .prof_valid     (prof_valid),
     .prof_lane      (prof_lane),
+    .prof_bank      (point_tag[TG_BANK]),
+    .prof_fresh     (point_tag[TG_FRESH]),
     .prof_frame     (prof_frame),
     .prof_bin       (prof_bin),
     .bf_cv_rd_en    (bf_cv_rd_en),
@@ -252,7 +358,11 @@ bind brk_clutter brk_clutter_checker #(
     .bg_hold_valid  (bg_hold_valid),
     .power_rd_en    (power_rd_en),
     .power_rd_bank  (power_rd_bank),
+    .power_rd_addr  (power_rd_addr),
     .hp_port_rd_en  (bank_rd_en),
+    .hp_port_en     ({g_bank[1].u_hop_power.port_en, g_bank[0].u_hop_power.port_en}),
+    .hp_port_we     ({g_bank[1].u_hop_power.port_we, g_bank[0].u_hop_power.port_we}),
+    .hp_port_addr   ({g_bank[1].u_hop_power.port_addr, g_bank[0].u_hop_power.port_addr}),
     .hp_hold_valid  (bank_hold_valid),
     .hp_rd_en       (hp_rd_en),
     .hp_rd_bank     (hp_rd_bank),
