@@ -253,9 +253,10 @@ module tb_clutter #(
     return desc;
   endfunction
 
-  // Build the slots of a run of some hops; gap_rate in percent
+  // Build the slots of a run of some hops; gap_rate in percent. A run with a
+  // stop slot ends after that slot, a complete chirp, as a run stopped there.
   task automatic add_run(input int hops, input int gap_rate, input int forced_gap_slot,
-                         input bit every_tx_first = 1'b0);
+                         input bit every_tx_first = 1'b0, input int stop_slot = -1);
     bit gap_of[$];
     int total;
     total = hops * R;
@@ -265,6 +266,10 @@ module tb_clutter #(
     gap_of[0] = 1'b0;
     // Or one complete chirp of every TX, so that every background word is seeded again
     if (every_tx_first) for (int k = 0; k < NUM_TX; k++) gap_of[k] = 1'b0;
+    if (stop_slot >= 0) begin
+      gap_of[stop_slot] = 1'b0;
+      total = stop_slot + 1;
+    end
     for (int k = 0; k < total; k++) begin
       slot_t slot;
       int hop, sample, tx, shift;
@@ -304,6 +309,11 @@ module tb_clutter #(
   int chirps_started = 0;
   int admitted_slot[$];
   bit gap_sweep = 1'b0;
+  int sweep_boundaries[2] = '{0, 0};
+  int boundary_hits[2][2] = '{'{0, 0}, '{0, 0}};
+  bit chirp_seen = 1'b0;
+  bit last_chirp_bank;
+  int last_point_cycle;
 
   task automatic send_descriptors(input int first_slot, input int end_slot);
     for (int k = first_slot; k < end_slot; k++) begin
@@ -311,7 +321,9 @@ module tb_clutter #(
              (!slots[k].gap && (chirps_admitted - chirps_started) >= MAX_ADMITTED) ||
              (!slots[k].gap && bank_reading[slots[k].desc[0]]))
       @(negedge clk);
-      repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 200)) @(negedge clk);
+      // Send the sweep's descriptors at once, so that its chirps keep the gaps chosen
+      if (!gap_sweep)
+        repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 200)) @(negedge clk);
       desc_valid = 1'b1;
       desc_data  = slots[k].desc;
       @(negedge clk);
@@ -327,8 +339,8 @@ module tb_clutter #(
 
   task automatic stream_chirps(input int count);
     for (int j = 0; j < count; j++) begin
-      int k, tx, hop, shift;
-      bit seed, fresh;
+      int k, tx, hop, shift, gap;
+      bit seed, fresh, bank;
       logic [51:0] desc;
       while (admitted_slot.size() == 0) @(negedge clk);
       k = admitted_slot.pop_front();
@@ -336,11 +348,28 @@ module tb_clutter #(
       tx = NUM_TX == 2 ? int'(desc[DESC_TX]) : 0;
       hop = int'(desc[31:0]);
       shift = int'(desc[DESC_ALPHA_LSB+:4]);
+      bank = desc[0];
       // Leave the data back to back with the previous chirp about a third of the
       // time, or step the gap through 0 to 9 cycles so that background writes
-      // meet the reads of the next chirp at both parities
-      if (gap_sweep) repeat (j % 10) @(negedge clk);
-      else if ($urandom_range(0, 2) != 0) repeat ($urandom_range(1, 40)) @(negedge clk);
+      // meet the reads of the next chirp at both parities. At a hop boundary
+      // the sweep takes 1 and then 3 cycles into each bank, where the old
+      // chirp's last pairs still read and write the other bank.
+      if (gap_sweep) begin
+        gap = j % 10;
+        if (chirp_seen && bank != last_chirp_bank) begin
+          gap = (sweep_boundaries[bank] % 2 == 0) ? 1 : 3;
+          sweep_boundaries[bank]++;
+        end
+        repeat (gap) @(negedge clk);
+      end else if ($urandom_range(0, 2) != 0) begin
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+      gap = cycle - last_point_cycle - 1;
+      if (chirp_seen && bank != last_chirp_bank && (gap == 1 || gap == 3)) begin
+        boundary_hits[bank][gap/2]++;
+        $display("hop boundary into bank %0d, %0d cycles after the last chirp, at cycle %0d", bank,
+                 gap, cycle);
+      end
       model_chirp_start(tx, hop, seed, fresh);
       chirps_started++;
       for (int frame = 0; frame < 2; frame++) begin
@@ -363,7 +392,10 @@ module tb_clutter #(
       end
       prof_valid = 1'b0;
       prof_first = 1'b0;
-      prof_last  = 1'b0;
+      prof_last = 1'b0;
+      chirp_seen = 1'b1;
+      last_chirp_bank = bank;
+      last_point_cycle = cycle - 1;
     end
   endtask
 
@@ -653,13 +685,17 @@ module tb_clutter #(
       read_hop_banks();
     join_none
 
-    // Run 1: three hops, slot R is a gap so hop 1 starts with one
+    // Run 0: three hops, slot R is a gap so hop 1 starts with one
     add_run(3, 25, R);
-    // Run 2: one hop, few gaps
+    // Run 1: stopped in hop 1 after the TX0 chirp of a sample in its middle
+    add_run(2, 10, -1, 1'b0, R + NUM_TX * $urandom_range(4, 11));
+    // Run 2: stopped in hop 0 after the last chirp of a sample in its middle
+    add_run(1, 10, -1, 1'b0, NUM_TX * $urandom_range(4, 11) + NUM_TX - 1);
+    // Run 3: one hop, few gaps, whose hop 0 follows the stop inside hop 0
     add_run(1, 10, -1);
-    // Run 3: two hops, gaps between the chirps stepped through 0 to 9 cycles
-    add_run(2, 10, -1);
-    // Run 4, after a reset in mid-chirp: one hop that seeds every TX again
+    // Run 4: five hops, gaps between the chirps stepped through 0 to 9 cycles
+    add_run(5, 10, -1);
+    // Run 5, after a reset in mid-chirp: one hop that seeds every TX again
     add_run(1, 10, -1, 1'b1);
 
     run_first = 0;
@@ -668,9 +704,17 @@ module tb_clutter #(
       run_end  = run_slots_end[run];
       complete = 0;
       for (int k = run_first; k < run_end; k++) complete += slots[k].gap ? 0 : 1;
-      gap_sweep = run == 2;
-      if (run == 3) reset_mid_chirp();
+      gap_sweep = run == 4;
+      if (run == 5) reset_mid_chirp();
       $display("run %0d: %0d slots, %0d complete chirps", run, run_end - run_first, complete);
+      if (!slots[run_end-1].desc[DESC_LAST])
+        $display(
+            "run %0d stops inside hop %0d (bank %0d) after slot %0d",
+            run,
+            slots[run_end-1].desc[31:0],
+            slots[run_end-1].desc[0],
+            run_end - 1 - run_first
+        );
       start_run();
       expect_done(run_first, run_end);
       fork
@@ -696,6 +740,13 @@ module tb_clutter #(
     if (gaps_behind == 0) fail("no gap descriptor queued behind a complete chirp");
     if (held_writes == 0) fail("no background write waited for a read");
     if (held_power_writes == 0) fail("no hop-power write waited for a read");
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int gap = 1; gap <= 3; gap += 2) begin
+        if (boundary_hits[bank][gap/2] == 0)
+          fail($sformatf("no hop boundary into bank %0d %0d cycles after the last chirp", bank, gap
+               ));
+      end
+    end
     $display("%0d background and %0d hop-power writes waited one cycle for a read", held_writes,
              held_power_writes);
     $display("%0d gap descriptors queued behind a complete chirp", gaps_behind);
