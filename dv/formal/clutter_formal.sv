@@ -209,4 +209,28 @@ module clutter_formal #(
     end
   end
 
+  // A held write goes out in the next cycle: no read of its store and no new
+  // write of that store come while the holding register is full
+  wire [2:0] hold_valid = {
+    u_clutter.g_bank[1].u_hop_power.hold_valid_reg,
+    u_clutter.g_bank[0].u_hop_power.hold_valid_reg,
+    u_clutter.u_background.hold_valid_reg
+  };
+  wire [2:0] store_rd_en = {
+    u_clutter.g_bank[1].u_hop_power.rd_en,
+    u_clutter.g_bank[0].u_hop_power.rd_en,
+    u_clutter.u_background.rd_en
+  };
+  wire [2:0] store_wr_en = {
+    u_clutter.g_bank[1].u_hop_power.wr_en,
+    u_clutter.g_bank[0].u_hop_power.wr_en,
+    u_clutter.u_background.wr_en
+  };
+
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      a_hold_drains : assert ((hold_valid & (store_rd_en | store_wr_en)) == 3'b000);
+    end
+  end
+
 endmodule
