@@ -50,8 +50,9 @@ background is read and written once per pair (see Memories).
 The last channel-vector write of a chirp comes 5 cycles after its last
 ``prof_*`` point. This is the clutter filter's share of K_CLUT.
 
-The hop-power pipeline reads a bin on the cycle of lane b and writes it 5
-or 6 cycles later, and the same bin comes back only N cycles later.
+The hop-power pipeline reads a bin's sum in cycle 10 of its lane-b point and
+writes it 5 or 6 cycles later, and the same bin comes back only N cycles
+later.
 
 Memories
 --------
@@ -120,21 +121,37 @@ flags as well but does not clear the pipeline. The updates in flight are
 still written, ahead of the seed chirp's writes of the same words, because
 words are written in the order of their points.
 
-*Hop power.* Each bank follows the same schedule as the background, one
-word per bin. The pipeline reads the old sum at lane b and writes the new one
-5 cycles later, and a write that meets the next read of its bank waits one
-cycle in the bank's holding register. The small build's banks have 256 words
-of which 128 are used, because the RAM wrapper would map 128 words to the
-128x64 RAM, whose pins lie on the same dense pitch as those of the register
-files that the router could not reach. The tracker reads only the bank that
-is not being summed, after ``hp_done``, when the bank's last write has
-landed.
+*Hop power.* Each bank follows the same schedule as the background, one word
+per bin. The pipeline reads the old sum 10 cycles after lane b and writes the
+new one 5 cycles later, and a write that meets the next read of its bank waits
+one cycle in the bank's holding register. Within one bank, reads fall in every
+other cycle, so this happens only when a chirp of the same bank starts 1 or 3
+cycles after the previous one ended. At a hop boundary the new chirp sums into
+the other bank, whose port is free, while the last pairs of the old chirp
+still read and write their own bank for up to 16 cycles. The bank and the
+hop-start flag therefore travel with each point down the pipeline. The small
+build's banks have 256 words of which 128 are used, because the RAM wrapper
+would map 128 words to the 128x64 RAM, whose pins lie on the same dense pitch
+as those of the register files that the router could not reach. The tracker
+reads only the bank that is not being summed, after ``hp_done``, when the
+bank's last write has landed.
+
+A reset drops the hop-power updates in flight and the held writes, so their
+words keep an older sum. A stopped run leaves the sums of its unfinished hop
+in their bank, and no ``hp_done`` follows for that hop. Neither is ever
+read, because the first complete chirp of every hop writes frame 0 of each
+bin without reading it (see Descriptors), and frame 1 of that chirp reads
+the word its frame 0 wrote.
 
 *Channel vectors.* The store is written at cycle 5 of each point and read by
 the beamformer and the tracker. The channel-vector group of a TX is written
 only after the release of the slow-time sample that held it, and the readers
 read a sample only while it holds its groups, so reads and writes never meet
-(see Read ports). A write takes the port if they do.
+(see Read ports). If they did, the write would take the port, and the reader
+would take wrong data two cycles later with no flag. The checker asserts
+``channel_vector_no_read_during_write`` (no channel-vector read in a cycle
+with a channel-vector write) and ``one_channel_vector_reader`` in every test
+that compiles it.
 
 Arithmetic splits
 -----------------
@@ -165,6 +182,16 @@ hop-start flags are decided in descriptor order, which is the order in which
 the chirps' data arrives. The first point of a chirp (``prof_first`` in frame
 0) pops this FIFO.
 
+A complete chirp starts its hop's power sum when it is the first complete
+chirp after a reset or a run start, or when its hop number differs from that
+of the complete chirp before it. Gap descriptors and the first-ramp and
+last-ramp flags play no part, so a hop whose first ramps are gaps starts its
+sum at its first complete chirp. A stop inside a hop leaves nothing behind
+that the next run could add to. The run start clears the hop-start state
+together with the seed flags, so the first complete chirp of the new run's
+hop 0 starts a fresh sum even when the stopped run was also in hop 0, and
+even when bank 0 still holds an older hop's sums.
+
 ``hp_done`` pulses once the ``chirp_done`` of a descriptor with the last-ramp
 flag has left and the last hop-power write of the hop's final complete chirp
 has landed. For a hop that ends in a complete chirp this is 17 cycles after
@@ -187,24 +214,80 @@ Read ports
        group ownership of the specification ensures
    * - ``hp_rd_*``
      - 2 cycles
-     - Only the bank not being summed, which ``hp_bank_busy`` guarantees, and
-       never in a cycle in which that bank is written
+     - Only a bank with no hop-power write owed, and never in a cycle in
+       which that bank is written or holds a write. ``hp_bank_busy`` ensures
+       this (below)
+
+``hp_bank_busy`` is an output of the tracker (``doc/track.rst``) that ingest
+reads. Bit b is set by the ``hp_done`` of a hop of parity b for which the
+tracker runs. It is cleared after the tracker's last read of that bank, and
+also by a run start or a reset. Ingest admits no first chirp of a hop of
+parity b while the bit is set, so no chirp of that bank reaches the clutter
+filter while the tracker reads it. A stopped hop has no ``hp_done``, so it
+never sets the bit. If the tracker does not run for a hop, the bit stays low
+and the bank is not read. A tracker read that broke the rule would take the
+port from a write, which could then be lost, or return the sum of the bin
+that the pipeline reads in that cycle, with no flag in either case.
 
 Tests
 -----
 
-``make test-clutter_small`` and ``make test-clutter_large`` drive four runs of
+``make test-clutter_small`` and ``make test-clutter_large`` drive six runs of
 random chirps, gaps and shifts against a model written in the testbench,
 compare every channel-vector and hop-power write, every ``chirp_done`` and
 ``hp_done``, read both memories back through the read ports and measure the
-latency above. In the third run the gap between chirps steps through 0 to 9
-cycles, so that background writes meet the reads of the next chirp, and the
-test fails if no write ever waited for a read. The fourth run follows a reset
-in the middle of a chirp whose background reads and writes are in flight.
-The bound checker tracks every background word from its lane-a point to its
-write. ``make test-clutter_macros_small`` and ``make
-test-clutter_macros_large`` run the same tests with the RAM wrappers mapped to
-the models of the ASAP7 macros.
+latency above.
 
-``make formal-clutter`` proves the background schedule by induction in both
-builds (``doc/formal.rst``).
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Hops
+     - What it adds
+   * - 0
+     - 3
+     - Hop 1 starts with a gap, a quarter of the slots are gaps
+   * - 1
+     - 2, stopped in hop 1
+     - The run ends after a TX0 chirp in the middle of hop 1 (bank 1), with
+       no last-ramp descriptor and no ``hp_done``
+   * - 2
+     - 1, stopped in hop 0
+     - Its hop 0 follows the stop in bank 1. The run ends after the last
+       chirp of a sample in the middle of hop 0 (bank 0)
+   * - 3
+     - 1
+     - Its hop 0 follows the stop inside hop 0, with the same hop number and
+       bank
+   * - 4
+     - 5
+     - The gap between chirps steps through 0 to 9 cycles, so that
+       background and hop-power writes meet the reads of the next chirp. At
+       the first hop boundary into each bank the gap is 1 cycle and at the
+       second 3 cycles
+   * - 5
+     - 1
+     - Follows a reset in the middle of a chirp whose background reads and
+       writes are in flight, and seeds every TX again
+
+The test fails if no background write and no hop-power write ever waited
+for a read, or if no hop boundary into either bank came 1 cycle and 3 cycles
+after the last chirp (measured, not only driven). ``make
+test-clutter_macros_small`` and ``make test-clutter_macros_large`` run the
+same tests with the RAM wrappers mapped to the models of the ASAP7 macros.
+
+The bound checker (``rtl/brk_clutter_checker.sv``) runs in these tests and in
+every top-level test. It tracks every background word from its lane-a point
+to its write, and every hop-power word from its lane-b point to its write:
+the read 10 cycles after lane b unless the chirp starts its hop, one write
+15 or 16 cycles after lane b, and no update lost or left over when the unit
+is idle. It also asserts the hop-start rule above, that the tracker reads a
+bank only while none of its words is owed a write and never while the bank
+is written or holds a write, and the channel-vector rules under Read ports.
+
+``make formal-clutter`` proves by induction in both builds, for a background
+word and a hop-power word chosen by the prover, the same schedule as the
+checker, and that no store is read or written while its holding register is
+full (``doc/formal.rst``). The proof cuts the parameter FIFO output, so it
+does not cover the seed and hop-start decisions, and it leaves out the
+tracker's reads.

@@ -255,6 +255,143 @@ build and at T_end(h) + 1,894 against 2,432 in the small build, and the
 large build's minimum spacing of 2,761 follows from the release rules with
 eight kept peaks.
 
+Review of the one-port clutter stores
+-------------------------------------
+
+The clutter filter's move of the background, the hop-power banks and the
+channel vectors into one-port RAM with a one-word write holding register was
+reviewed in the same way, from the specification and ``doc/clutter.rst``
+alone. The first part covered the background store, and the second the
+hop-power banks and the channel vectors. Neither found a timing fault. The
+rows give the gaps in the text and in the checks that the second part found,
+with the fix made since, and the cases that were worked without a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-7
+     - Hop power. The run is stopped inside hop 5 after some complete
+       chirps, so no last-ramp descriptor and no ``hp_done`` follow, and a
+       new run is started. The text cleared only the seed flags at a run
+       start. Had the hop-start flag been decided from the last-ramp
+       descriptor, the first complete chirp of the new hop 0 would have read
+       bank 0, which holds hop 4's sums, and hop 0's power would have become
+       P_4(r) + P_0(r). The text also did not say what clears
+       ``hp_bank_busy``.
+     - Minor
+     - None needed in the RTL, which already works as follows. A chirp
+       starts its hop's sum when it is the first complete chirp after a
+       reset or a run start, or when its hop number differs from that of the
+       complete chirp before it, so a stop inside any hop leaves nothing
+       for the next run to add to. ``doc/clutter.rst`` now states this rule
+       and defines ``hp_bank_busy``, and the specification states that a cut
+       hop counts for no hop of the next run. The checker asserts the rule.
+     - ``test-clutter_small``, ``test-clutter_large`` and the ``_macros``
+       runs (a run stopped inside hop 1 and one stopped inside hop 0, each
+       followed by a new run whose hop 0 power is compared with the model),
+       ``test-top-small-stress-runs`` (stops inside hops 2, 4 and 3 of
+       either parity) and ``test-top-large-stress-runs`` (stops inside hops
+       2, 1 and 1, one between the two ramps of a sample), whose following
+       hop 0 power and records are compared with the model
+   * - R4-8
+     - Hop power. The text said that the bound checker, the proof and the
+       required hit of the gap-stepping run cover the background only.
+       Hop-power writes wait only at gaps of 1 or 3 cycles between chirps of
+       one bank, so that run could pass with no hop-power write held. At a
+       hop boundary with a 1-cycle gap, the old chirp still reads and writes
+       its bank up to 14 cycles after the new chirp has popped its
+       parameters, and no test had to reach that case.
+     - Minor
+     - The checker tracks every hop-power word from its lane-b point to its
+       write (read 10 cycles later unless the chirp starts its hop, one
+       write 15 or 16 cycles after it, none lost). ``make formal-clutter``
+       already proved this schedule for a chosen word and now also proves
+       that no store is read or written while its holding register is full.
+       The unit test fails unless a hop-power write is held and a hop
+       boundary into each bank comes 1 cycle and 3 cycles after the last
+       chirp. ``doc/clutter.rst`` and ``doc/formal.rst`` say what each
+       covers.
+     - ``test-clutter_small``, ``test-clutter_large`` and the ``_macros``
+       runs, ``make formal-clutter``
+   * - R4-9
+     - Channel vectors. A read that meets a write loses the port with no
+       flag, and the text named no assertion that they never meet. Large
+       build below the minimum spacing: sample m - 1 is live, and both ramps
+       of sample m are gaps (TX0 OVERRUN, TX1 cut short). The specification
+       frees no TX0 group at the TX1 gap, because none was taken for sample
+       m. A release without this owner check would let TX0 of sample m + 1
+       write channels 0 to 3 from a1 + 4N + K, inside the beamformer's pass
+       over sample m - 1.
+     - Minor
+     - The checker asserts ``channel_vector_no_read_during_write`` (no
+       beamformer or tracker read in a cycle with a channel-vector write),
+       ``one_channel_vector_reader``, and that the tracker reads a hop-power
+       bank only while none of its words is owed a write and never while it
+       is written or holds a write. ``doc/clutter.rst`` names them. The owner
+       check of the early release stays as specified.
+     - The assertions in every clutter and top-level test.
+       ``test-top-large-stress-strobes`` has a TX1 ramp cut short after a
+       live TX0 ramp. No top-level case drives a TX0 OVERRUN followed by a
+       TX1 ramp cut short in one sample (``doc/known_issues.rst``)
+   * - R4-10
+     - Hop power, no fault in the schedule. Worked: a read and a write in
+       one cycle (gaps of 1 and 3 cycles), gaps of 5 and 9 cycles, a hop
+       boundary into the other bank, the first complete chirp of a hop with
+       and without leading gaps, a hop ending on a gap, the tracker hold
+       against a new hop of the same parity at and below the minimum spacing
+       and after a hop of gaps, and a reset or a stop in mid-chirp with a
+       held write. The tracker's hold ends before the release of the hop's
+       last sample, so the admission test on the hold never binds.
+       ``hp_done`` at 17 cycles after the last point equals P(h).
+     - None
+     - None needed
+     - ``test-clutter_small``, ``test-clutter_large`` and the ``_macros``
+       runs (every hop-power write compared with the model and read back),
+       ``make formal-clutter``
+   * - R4-11
+     - Channel vectors, no fault. Worked: beamformer and tracker reads
+       against the writes of the next sample's chirps at the minimum
+       spacing, below it with OVERRUN gaps of TX0 and of TX1, at a hop end
+       with the tracker holding both groups, with a TX1 ramp cut short, and
+       after a reset or stop in mid-chirp. Every admission comes after the
+       release of the last live sample before it, and its first write is at
+       least 2N + K - 1 cycles later. The recomputed T_CV gives 2,696 and
+       2,761 cycles in the large build, as the specification states.
+     - None
+     - None needed
+     - ``test-clutter_small``, ``test-clutter_large`` and the ``_macros``
+       runs (every channel-vector write compared with the model and read
+       back). The group ownership between units is checked by
+       ``channel_vector_no_read_during_write`` in the top-level tests (R4-9)
+   * - R4-12
+     - Background, no fault. Worked: one background word read and written
+       in one cycle, chirps starting 1, 3 or 9 cycles after the previous
+       one, gap and seed chirps of both TX, and back-to-back TX0 and TX1
+       chirps in the large build. A held write lands in a cycle that no read
+       uses, the register holds one word at a time, and the chirps of the
+       two TX use disjoint words.
+     - None
+     - None needed
+     - ``test-clutter_small``, ``test-clutter_large`` (gaps of 0 to 9
+       cycles, a held background write required), ``make formal-clutter``
+   * - R4-13
+     - Background, no fault. Worked: a reset in mid-chirp, and a stop and
+       start with updates in flight. Each word is written with both lanes
+       at once, the reset drops the holding register and the seed chirp
+       rewrites every word of its TX. A start waits for ``STATUS.BUSY`` to
+       fall, which comes no earlier than the last background write.
+     - None
+     - None needed
+     - ``test-clutter_small``, ``test-clutter_large`` (a reset in mid-chirp
+       and runs stopped inside a hop), ``make formal-clutter`` (resets and
+       run starts at any cycle)
+
 Findings of verification
 ------------------------
 

@@ -73,7 +73,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - ``brk_clutter``, both builds, the parameter FIFO output and the
        background read data cut
      - 32
-     - 5 s and 6 s
+     - 25 s and 15 s
    * - ``bf``, task ``bmc``
      - ``brk_bf``, small build, multiply-accumulate results and coefficients
        cut to free values
@@ -170,9 +170,11 @@ Properties
        the word is taken again, so none is lost or applied twice. The same
        holds for a hop-power word chosen by the prover: its bank is read 10
        cycles after the bin's lane-b point unless the chirp starts its hop,
-       and written once within 16 cycles of that point. Any chirp may be a
-       seed chirp of either TX and take either bank, and resets and run
-       starts come at any time, in mid-chirp as well.
+       and written once within 16 cycles of that point. No store is read or
+       written while its holding register is full, so a held write is never
+       overwritten or lost. Any chirp may be a seed chirp of either TX, take
+       either bank and start its hop or not, and resets and run starts come
+       at any time, in mid-chirp as well.
    * - ``bf``
      - Within 110 cycles of reset, which holds the first slow-time sample
        (it ends at cycle 106 at the earliest), each slot's ring is written
@@ -216,8 +218,9 @@ it.
        gap inside a chirp and any gap between chirps. The tracker does not
        read the hop-power banks (its reads are left out). The lane order is
        asserted in simulation by the checker of ``brk_clutter``, and so is
-       the rule that the tracker never reads a bank in a cycle in which the
-       bank is written or holds a write.
+       the rule that the tracker reads a bank only while none of its words
+       is owed a write and never in a cycle in which the bank is written or
+       holds a write.
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
        starts it.
@@ -255,7 +258,7 @@ the release deadline of each column) and ``rtl/brk_stft_checker.sv`` (no bin
 into a bank that holds a finished column or is read), so they run in every
 unit and top-level test that compiles the checkers. The ``clutter`` schedule
 properties are written again in ``rtl/brk_clutter_checker.sv`` for every
-background word at once.
+background and hop-power word at once.
 
 Not proved
 ----------
@@ -266,6 +269,9 @@ Not proved
 * The ring invariant of ``brk_bf`` beyond the first sample after reset. An
   unbounded proof needs invariants over the multiply-accumulate pipeline,
   which were not written.
+* The seed and hop-start decisions of ``brk_clutter``, because the clutter
+  proof cuts the parameter FIFO output. The checker asserts the hop-start
+  rule in simulation.
 * The ingest timeline itself, the deadline and release timing of
   ``brk_event``, the record contents and every arithmetic result.
 * ``ERR_COUNT`` counters other than class 0, which come from the same

@@ -717,7 +717,9 @@ The output y of every bin and channel of the chirp replaces that bin's entry
 in the channel-vector memory. The per-hop summed power of range bin r is
 P(r) = sum over the hop's complete chirps and their channels of
 yr^2 + yi^2, an unsigned 56-bit value. The first complete chirp of a hop
-starts the sum, and a hop with no complete chirp has no defined power.
+starts the sum, and a hop with no complete chirp has no defined power. The
+chirps of a hop cut short by a stop count for no hop of the next run, whose
+hop 0 starts its own sum.
 
 Beamforming
 ~~~~~~~~~~~

@@ -21,9 +21,14 @@ other kind is not excused.
        port from a read in the same cycle. The group ownership of the
        specification keeps the reads of the beamformer and the tracker out of
        the cycles in which ``brk_clutter`` writes. The checker of
-       ``brk_clutter`` asserts this in every unit and top-level test, but no
-       proof covers it, and a read that met a write would return the data of
-       the previous read.
+       ``brk_clutter`` asserts this (``channel_vector_no_read_during_write``)
+       in every unit and top-level test, but no proof covers it, and a read
+       that met a write would return the data of the previous read with no
+       flag. The ownership depends on the owner check of the early release
+       after a TX1 gap. No top-level case drives a large-build sample whose
+       TX0 ramp is an OVERRUN gap and whose TX1 ramp is cut short after a
+       live sample, the case in which a release without that check would
+       let the next TX0 chirp write into the beamformer's pass.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - The envelopes are found on exact sums of the column bins, so they
