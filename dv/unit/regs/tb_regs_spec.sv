@@ -15,6 +15,9 @@ module tb_regs_spec #(
   localparam int TOLERANCE = 16;
   localparam int CYCLE_BUDGET = 800_000;
   localparam int SATURATED = 65535;
+  localparam int K_CLUT = (NUM_TX == 2) ? 45 : 38;
+  localparam int PASS_CYCLES = NUM_SLOTS * (8 * NUM_CH + 8) + 23;
+  localparam int BUSY_WORST = L_DEC + 4 * NUM_SLOTS - 1;
 
   // Offsets and bits as the specification lists them
   localparam logic [11:0] ID = 12'h000;
@@ -37,6 +40,8 @@ module tb_regs_spec #(
   localparam int IRQ_HOP_DONE = 0;
   localparam int IRQ_ERROR = 3;
   localparam int ERR_MISSING = 0;
+  localparam int ERR_EARLY = 1;
+  localparam int ERR_WRONG_TX = 2;
   localparam int ERR_STRAY = 5;
   localparam int ERR_CLIP = 8;
 
@@ -102,11 +107,12 @@ module tb_regs_spec #(
 
   // Cycle count and failures
   longint cycle = 0;
+  longint cycle_budget = CYCLE_BUDGET;
   int     errors = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > CYCLE_BUDGET) $fatal(1, "watchdog: cycle budget of %0d spent", CYCLE_BUDGET);
+    if (cycle > cycle_budget) $fatal(1, "watchdog: cycle budget of %0d spent", cycle_budget);
   end
 
   task automatic fail(input string message);
@@ -417,6 +423,37 @@ module tb_regs_spec #(
   // ramp started at cycle c is driven in cycle c + 1.
   function automatic longint last_sample(input longint anchor, input int k);
     return anchor + k * SPACING + SAMPLES_PER_RAMP + 1;
+  endfunction
+
+  // One sample set, strobe or both in cycle when, outside any ramp
+  task automatic pulse_at(input longint when, input bit strobe, input bit sample,
+                          input bit tx = 1'b0);
+    if (cycle >= when) $fatal(1, "pulse for cycle %0d planned at cycle %0d", when, cycle);
+    wait_until(when - 1);
+    adc_ramp_start <= strobe;
+    adc_tx_index   <= tx;
+    adc_valid      <= sample;
+    adc_data       <= lanes(1'b0);
+    step();
+    adc_ramp_start <= 1'b0;
+    adc_valid      <= stray_stream;
+  endtask
+
+  // An access whose access phase is in cycle when
+  task automatic access_at(input longint when, input bit write, input logic [11:0] address,
+                           input logic [31:0] data, output logic [31:0] read);
+    bit error;
+    if (cycle > when - 2) $fatal(1, "access for cycle %0d planned at cycle %0d", when, cycle);
+    wait_until(when - 2);
+    apb(write, address, data, 4'hF, read, error);
+    if (last_access != when) $fatal(1, "access phase in cycle %0d, planned %0d", last_access, when);
+    if (error !== 1'b0) fail($sformatf("pslverr on the access to %03h", address));
+  endtask
+
+  // irq in cycle when, from the history
+  function automatic logic irq_in(input longint when);
+    if (cycle - when >= 250 || when >= cycle) $fatal(1, "irq of cycle %0d asked at %0d", when, cycle);
+    return irq_history[int'(when%256)];
   endfunction
 
   // ------------------------------------------------------------------
@@ -1096,6 +1133,402 @@ module tb_regs_spec #(
            "generation %0d after a cancelled start, %0d before the runs", value[15:8], generation));
   endtask
 
+  // ------------------------------------------------------------------
+  // Set cycles, W1C writes and irq next to them
+
+  // Cause one error of a class after slot k of a timeline anchored in anchor,
+  // one error of the same class before it, and return the set cycle U of the
+  // second. The caller drives the second cause at U - 1 with pulse_error.
+  task automatic prepare_error(input int error_bit, input int offset, input longint anchor,
+                               inout int k, output longint set_cycle, output bit tx);
+    longint base;
+    ramp(anchor + k * SPACING, k % NUM_TX, 1'b0);
+    k++;
+    tx = 1'b0;
+    case (error_bit)
+      ERR_STRAY, ERR_EARLY: begin
+        // Keep stray strobes of neighbouring slots off the ramp spacing
+        base = anchor + (k - 1) * SPACING + SAMPLES_PER_RAMP + 100 + 40 * (offset + 1);
+        pulse_at(base, error_bit == ERR_EARLY, error_bit == ERR_STRAY);
+        set_cycle = base + 301;
+      end
+      ERR_WRONG_TX: begin
+        pulse_at(anchor + k * SPACING + 1, 1'b1, 1'b0, !(k % NUM_TX));
+        k++;
+        tx = !(k % NUM_TX);
+        set_cycle = anchor + k * SPACING + 2;
+        k++;
+      end
+      default: begin
+        // Leave two slots out; the second window closes in E + TOL + 1
+        k++;
+        set_cycle = anchor + k * SPACING + 1 + TOLERANCE + 2;
+        k++;
+      end
+    endcase
+  endtask
+
+  task automatic pulse_error(input int error_bit, input longint set_cycle, input bit tx);
+    if (error_bit != ERR_MISSING)
+      pulse_at(set_cycle - 1, error_bit != ERR_STRAY, error_bit == ERR_STRAY, tx);
+  endtask
+
+  function automatic string near(input int offset);
+    return (offset < 0) ? "U - 1" : (offset > 0) ? "U + 1" : "U";
+  endfunction
+
+  // W1C of ERR_STATUS in U - 1, U and U + 1 for four error classes
+  task automatic check_clear_meets_set();
+    int classes[4] = '{ERR_STRAY, ERR_EARLY, ERR_WRONG_TX, ERR_MISSING};
+    string names[4] = '{"STRAY", "EARLY", "WRONG_TX", "MISSING"};
+    longint anchor;
+    longint set_cycle;
+    longint base;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] unused;
+    bit tx;
+    int k = 0;
+    program_timeline();
+    write_reg(ERR_STATUS, 32'hFFF);
+    write_reg(IRQ_STATUS, 32'hF);
+    start_run();
+    anchor = cycle + 40;
+    foreach (classes[index]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        $display("tb: %s set in cycle U, W1C with its access phase in %s", names[index],
+                 near(offset));
+        prepare_error(classes[index], offset, anchor, k, set_cycle, tx);
+        fork
+          pulse_error(classes[index], set_cycle, tx);
+          access_at(set_cycle + offset, 1'b1, ERR_STATUS, 32'h1 << classes[index], unused);
+        join
+        step(4);
+        read_reg(ERR_STATUS, status);
+        read_reg(ERR_COUNT0 + 4 * classes[index], count);
+        if (status[classes[index]] !== (offset <= 0) || count !== ((offset <= 0) ? 1 : 0))
+          fail($sformatf(
+               "%s with the W1C in %s: bit %b count %0d, expected %b and %0d",
+               names[index],
+               near(offset),
+               status[classes[index]],
+               count,
+               offset <= 0,
+               (offset <= 0) ? 1 : 0
+               ));
+      end
+    end
+
+    // Errors of one class in consecutive cycles
+    ramp(anchor + k * SPACING, k % NUM_TX, 1'b0);
+    k++;
+    write_reg(ERR_STATUS, 32'hFFF);
+    base = anchor + (k - 1) * SPACING + SAMPLES_PER_RAMP + 100;
+    $display("tb: stray sample sets and stray strobes in two consecutive cycles");
+    pulse_at(base, 1'b0, 1'b1);
+    pulse_at(base + 1, 1'b0, 1'b1);
+    pulse_at(base + 200, 1'b1, 1'b0);
+    pulse_at(base + 201, 1'b1, 1'b0);
+    step(4);
+    expect_reg(ERR_COUNT0 + 4 * ERR_STRAY, 2, "STRAY count after two consecutive sample sets");
+    expect_reg(ERR_COUNT0 + 4 * ERR_EARLY, 2, "EARLY count after two consecutive strobes");
+
+    // A read with its setup phase in U returns the count before the error
+    $display("tb: ERR_COUNT read with its setup phase in U and in U + 1");
+    set_cycle = base + 401;
+    fork
+      pulse_at(set_cycle - 1, 1'b0, 1'b1);
+      access_at(set_cycle + 1, 1'b0, ERR_COUNT0 + 4 * ERR_STRAY, 0, count);
+    join
+    if (count !== 2) fail($sformatf("STRAY count %0d read from its set cycle, expected 2", count));
+    set_cycle = base + 501;
+    fork
+      pulse_at(set_cycle - 1, 1'b0, 1'b1);
+      access_at(set_cycle + 2, 1'b0, ERR_COUNT0 + 4 * ERR_STRAY, 0, count);
+    join
+    if (count !== 4) fail($sformatf("STRAY count %0d read from U + 1, expected 4", count));
+    write_reg(ERR_STATUS, 32'hFFF);
+    fork
+      pulse_at(set_cycle + 99, 1'b0, 1'b1);
+      access_at(set_cycle + 101, 1'b0, ERR_STATUS, 0, status);
+    join
+    if (status !== 32'h0)
+      fail($sformatf("ERR_STATUS %03h read from the set cycle after a clear", status));
+    expect_reg(ERR_STATUS, 32'h1 << ERR_STRAY, "ERR_STATUS after the set cycle");
+    stop_and_drain();
+  endtask
+
+  // irq against the registers one cycle before, for a set in U and a write in w
+  task automatic expect_irq(input longint first, input longint last, input logic want[$],
+                            input string what);
+    for (longint c = first; c <= last; c++)
+      if (irq_in(c) !== want[c-first])
+        fail($sformatf("%s: irq %b in cycle %0d, expected %b", what, irq_in(c), c, want[c-first]));
+  endtask
+
+  task automatic check_irq_delay();
+    longint anchor;
+    longint set_cycle;
+    logic [31:0] value;
+    logic want[$];
+    bit tx;
+    bit status_before;
+    bit enable_before;
+    int k = 0;
+    program_timeline();
+    write_reg(ERR_STATUS, 32'hFFF);
+    write_reg(IRQ_STATUS, 32'hF);
+    write_rw(IRQ_ENABLE, 32'h1 << IRQ_ERROR);
+    start_run();
+    anchor = cycle + 40;
+
+    // A set with ERROR enabled
+    $display("tb: irq after a set in cycle U");
+    write_reg(IRQ_STATUS, 32'hF);
+    prepare_error(ERR_STRAY, 0, anchor, k, set_cycle, tx);
+    write_reg(IRQ_STATUS, 32'hF);
+    pulse_error(ERR_STRAY, set_cycle, tx);
+    step(6);
+    want = '{0, 0, 0, 1, 1};
+    expect_irq(set_cycle - 1, set_cycle + 3, want, "set in U");
+
+    // W1C of IRQ_STATUS.ERROR next to the set; the bit is set before it
+    for (int offset = -1; offset <= 1; offset++) begin
+      $display("tb: W1C of IRQ_STATUS.ERROR in %s", near(offset));
+      prepare_error(ERR_STRAY, offset, anchor, k, set_cycle, tx);
+      fork
+        pulse_error(ERR_STRAY, set_cycle, tx);
+        access_at(set_cycle + offset, 1'b1, IRQ_STATUS, 32'h1 << IRQ_ERROR, value);
+      join
+      step(6);
+      want.delete();
+      for (longint c = set_cycle - 1; c <= set_cycle + 4; c++)
+        want.push_back((c - 1 <= set_cycle + offset) || (c - 1 >= set_cycle + 1 && offset <= 0));
+      expect_irq(set_cycle - 1, set_cycle + 4, want, {"W1C in ", near(offset)});
+      read_reg(IRQ_STATUS, value);
+      if (value[IRQ_ERROR] !== (offset <= 0))
+        fail($sformatf("IRQ_STATUS %h after the W1C in %s", value, near(offset)));
+    end
+
+    // IRQ_ENABLE written next to the set, with the bit clear before it
+    for (int offset = -1; offset <= 1; offset++) begin
+      $display("tb: IRQ_ENABLE written in %s", near(offset));
+      write_rw(IRQ_ENABLE, 32'h0);
+      prepare_error(ERR_STRAY, offset, anchor, k, set_cycle, tx);
+      write_reg(IRQ_STATUS, 32'hF);
+      fork
+        pulse_error(ERR_STRAY, set_cycle, tx);
+        access_at(set_cycle + offset, 1'b1, IRQ_ENABLE, 32'h1 << IRQ_ERROR, value);
+      join
+      expected_rw[IRQ_ENABLE] = 32'h1 << IRQ_ERROR;
+      step(6);
+      want.delete();
+      for (longint c = set_cycle - 1; c <= set_cycle + 4; c++)
+        want.push_back((c - 1 >= set_cycle + 1) && (c - 1 >= set_cycle + offset + 1));
+      expect_irq(set_cycle - 1, set_cycle + 4, want, {"IRQ_ENABLE in ", near(offset)});
+    end
+    stop_and_drain();
+  endtask
+
+  // ------------------------------------------------------------------
+  // ANCHORED and HOP around stops and starts
+
+  task automatic expect_stopped_status(input string what);
+    logic [31:0] value;
+    read_reg(STATUS, value);
+    if (value[RUNNING] || value[ANCHORED])
+      fail($sformatf("%s: STATUS %h, RUNNING and ANCHORED must be low", what, value));
+    expect_reg(HOP, 0, {what, ": HOP"});
+  endtask
+
+  task automatic expect_stopped_status_running(input string what);
+    logic [31:0] value;
+    read_reg(STATUS, value);
+    if (!value[RUNNING] || value[ANCHORED] || value[START_PENDING])
+      fail($sformatf("%s: STATUS %h, expected running and not anchored", what, value));
+    expect_reg(HOP, 0, {what, ": HOP"});
+  endtask
+
+  task automatic check_anchored();
+    longint anchor;
+    longint stop_cycle;
+    logic [31:0] value;
+    int polls;
+    program_timeline();
+    start_run();
+    read_reg(STATUS, value);
+    if (value[ANCHORED]) fail($sformatf("STATUS %h at the run start", value));
+    expect_reg(HOP, 0, "HOP at the run start");
+
+    // Anchor in cycle u: a read whose setup phase is in u sees it low
+    $display("tb: STATUS read with its setup phase in the cycle of the anchoring strobe");
+    anchor = cycle + 40;
+    fork
+      ramp(anchor, 1'b0, 1'b0);
+      access_at(anchor + 2, 1'b0, STATUS, 0, value);
+    join
+    if (value[ANCHORED]) fail($sformatf("STATUS %h read from the anchoring cycle", value));
+    read_reg(STATUS, value);
+    if (!value[ANCHORED]) fail($sformatf("STATUS %h after the anchoring strobe", value));
+
+    // Two hops and the release of hop 1
+    $display("tb: two hops and the release of hop 1");
+    for (int k = 1; k < 2 * RAMPS_PER_HOP + 3; k++) begin
+      ramp(anchor + k * SPACING, k % NUM_TX, 1'b0);
+      if (k == RAMPS_PER_HOP + 4) expect_reg(HOP, 1, "HOP in hop 1");
+    end
+    expect_reg(HOP, 2, "HOP in hop 2");
+    expect_reg(LAST_HOP, 1, "LAST_HOP after the release of hop 1");
+
+    // Stop: the first read after it
+    $display("tb: STATUS, HOP and LAST_HOP right after a stop and while busy");
+    write_reg(CTRL, 0);
+    stop_cycle = last_access;
+    read_reg(STATUS, value);
+    if (value[RUNNING] || value[ANCHORED])
+      fail($sformatf("STATUS %h in the first read after the stop", value));
+    expect_reg(HOP, 0, "HOP in the second read after the stop");
+    polls = 0;
+    do begin
+      read_reg(STATUS, value);
+      if (value[ANCHORED]) fail($sformatf("STATUS %h while stopped", value));
+      expect_reg(HOP, 0, "HOP while stopped");
+      polls++;
+    end while (value[BUSY] && polls < 3000);
+    expect_reg(LAST_HOP, 1, "LAST_HOP after the stop");
+
+    // Start again, then a stop and a start while busy
+    $display("tb: a start, a stop and a start while busy");
+    start_run();
+    expect_stopped_status_running("after the restart");
+    anchor = cycle + 40;
+    for (int k = 0; k < 2; k++) ramp(anchor + k * SPACING, k % NUM_TX, 1'b0);
+    write_reg(CTRL, 0);
+    expect_reg(HOP, 0, "HOP in the first read after the second stop");
+    write_reg(CTRL, 1);
+    polls = 0;
+    do begin
+      read_reg(STATUS, value);
+      if (value[ANCHORED]) fail($sformatf("STATUS %h with a start pending", value));
+      expect_reg(HOP, 0, "HOP with a start pending");
+      polls++;
+    end while (!value[RUNNING] && polls < 3000);
+    if (!value[RUNNING]) $fatal(1, "the pending start never took effect");
+    expect_stopped_status_running("after the pending start");
+    expect_reg(LAST_HOP, 1, "LAST_HOP after two starts");
+
+    // Anchor the new run in cycle u: a read whose setup phase is in u + 1 sees it
+    $display("tb: STATUS read with its setup phase in the cycle after the anchoring strobe");
+    anchor = cycle + 40;
+    fork
+      ramp(anchor, 1'b0, 1'b0);
+      access_at(anchor + 3, 1'b0, STATUS, 0, value);
+    join
+    if (!value[ANCHORED] || !value[RUNNING])
+      fail($sformatf("STATUS %h read from the cycle after the anchoring strobe", value));
+    expect_reg(HOP, 0, "HOP after the new anchor");
+    stop_and_drain();
+    expect_stopped_status("after the last stop");
+  endtask
+
+
+  // ------------------------------------------------------------------
+  // BUSY after a stop against the cycle in which it falls
+
+  // Read STATUS with its setup phase in cycle when and compare BUSY
+  task automatic expect_busy(input longint when, input bit want, input string what);
+    logic [31:0] value;
+    access_at(when + 1, 1'b0, STATUS, 0, value);
+    if (value[BUSY] !== want || value[RUNNING])
+      fail($sformatf("%s: STATUS %h read from cycle %0d, BUSY expected %b", what, value, when, want));
+  endtask
+
+  // BUSY at its fall F: round 0 reads from F - 1 and F + 1, round 1 from F,
+  // round 2 starts again and reads RUNNING in F - 1, round 3 in F
+  task automatic busy_checks(input longint stop_cycle, input longint fall, input int round,
+                             input string what);
+    logic [31:0] value;
+    $display("tb: %s in cycle %0d, BUSY to fall in cycle %0d, round %0d", what, stop_cycle, fall,
+             round);
+    case (round)
+      0: begin
+        expect_busy(fall - 1, 1'b1, what);
+        expect_busy(fall + 1, 1'b0, what);
+      end
+      1: expect_busy(fall, 1'b0, what);
+      default: begin
+        access_at(stop_cycle + 2, 1'b1, CTRL, 1, value);
+        access_at(fall + round - 3, 1'b0, STATUS, 0, value);
+        if (value[RUNNING] !== (round == 3) || value[START_PENDING] !== (round == 2) || !value[BUSY])
+          fail($sformatf(
+               "%s: STATUS %h with the access phase in cycle %0d, the start is due in %0d",
+               what,
+               value,
+               fall + round - 3,
+               fall
+               ));
+        expect_reg(HOP, 0, "HOP after the start");
+      end
+    endcase
+  endtask
+
+  // Stop in an acquisition (scenario 0), after a complete slow-time sample
+  // (scenario 1) or late cycles after a hop end (scenario 2)
+  task automatic busy_round(input int scenario, input int late, input int round);
+    longint anchor;
+    longint stop_cycle;
+    longint chirp_end;
+    logic [31:0] value;
+    start_run();
+    anchor = cycle + 40;
+    case (scenario)
+      0: begin
+        stop_cycle = anchor + 51;
+        fork
+          ramp(anchor, 1'b0, 1'b0);
+          begin
+            access_at(stop_cycle, 1'b1, CTRL, 0, value);
+            busy_checks(stop_cycle, stop_cycle + 2, round, "stop in an acquisition");
+          end
+        join
+      end
+      1: begin
+        for (int k = 0; k < NUM_TX; k++) ramp(anchor + k * SPACING, k % NUM_TX, 1'b0);
+        chirp_end  = last_sample(anchor, NUM_TX - 1);
+        stop_cycle = chirp_end + 200;
+        access_at(stop_cycle, 1'b1, CTRL, 0, value);
+        busy_checks(stop_cycle, chirp_end + 4 * SAMPLES_PER_RAMP + K_CLUT + PASS_CYCLES + 4, round,
+                    "stop after slow-time sample 0");
+      end
+      default: begin
+        chirp_end  = last_sample(anchor, RAMPS_PER_HOP - 1);
+        stop_cycle = chirp_end + late;
+        fork
+          ramps(anchor, 0, RAMPS_PER_HOP, 1'b0);
+          access_at(stop_cycle, 1'b1, CTRL, 0, value);
+        join
+        busy_checks(stop_cycle, chirp_end + BUSY_WORST, round,
+                    $sformatf("stop in T_end + %0d", late));
+      end
+    endcase
+    stop_and_drain();
+  endtask
+
+  task automatic check_busy_after_stop();
+    cycle_budget = 2_000_000;
+    program_timeline();
+    for (int round = 0; round < 2; round++) busy_round(0, 0, round);
+    for (int round = 0; round < 2; round++) busy_round(1, 0, round);
+    for (int round = 0; round < 2; round++) busy_round(2, 0, round);
+    busy_round(2, 1, 0);
+  endtask
+
+  // A start written while busy takes effect in the cycle in which BUSY falls
+  task automatic check_start_at_fall();
+    program_timeline();
+    for (int round = 2; round < 4; round++) busy_round(2, 0, round);
+  endtask
+
   // Each part starts from its own reset, so one part's failure leaves the others to run
   initial begin
     string part;
@@ -1121,6 +1554,11 @@ module tb_regs_spec #(
       "stop-after": check_hop_boundary_stop(2);
       "reset": check_saturation_and_reset(6);
       "reset-short": check_saturation_and_reset(1);
+      "w1c": check_clear_meets_set();
+      "irq": check_irq_delay();
+      "anchored": check_anchored();
+      "busy": check_busy_after_stop();
+      "busy-start": check_start_at_fall();
       default: $fatal(1, "unknown part %s", part);
     endcase
     if (errors == 0) $display("PASS tb_regs_spec");

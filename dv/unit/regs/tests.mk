@@ -26,5 +26,6 @@ test-regs-spec-$(1)-$(2):
 	$(SIM) -f rtl/brk_$(2).f $(REGS_SPEC_FILES) --top tb_regs_spec --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_rsp) +part=$(1)
 endef
 
-REGS_SPEC_PARTS := map status slots sticky meet start cancel stop-before stop-at stop-after reset reset-short
+REGS_SPEC_PARTS := map status slots sticky meet start cancel stop-before stop-at stop-after reset reset-short \
+                   w1c irq anchored busy busy-start
 $(foreach build,small large,$(foreach part,$(REGS_SPEC_PARTS),$(eval $(call REGS_SPEC_TEST,$(part),$(build)))))
