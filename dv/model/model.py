@@ -9,6 +9,7 @@ from bf import Beamformer
 from caseio import read_adc, read_apb, read_case
 from clutter import Clutter
 from common import K_CLUT_MAX, Build, ModelError, steering
+from fifo import COLUMN_DELAY, RECORD_DELAY, Sink, run_fifo
 from ingest import ingest
 from regs import IRQ_ALARM, IRQ_CANDIDATE, IRQ_HOP_DONE, RegisterFile, StatusBits
 from rfft import range_profiles
@@ -399,7 +400,10 @@ class Model:
                         for index, run in enumerate(self.runs) for h, beats in run.records]
         self.columns = [(h, run.release[h], run.timeline.t_end[h], beats, index)
                         for index, run in enumerate(self.runs) for h, beats in run.columns]
-        self._drops()
+        if self._sinks_known():
+            self._exact_drops()
+        else:
+            self._drops()
         self._status()
         return self
 
@@ -488,6 +492,66 @@ class Model:
                 self.log(f"hop {hop}: item {ordinal[hop]} of {beats} beats dropped ({error})")
             kept.append(keep)
         return kept
+
+    def _sinks_known(self):
+        """Both sinks follow their stall windows and stall_until alone, so every beat is known."""
+        windows = any(f"{sink}_stalls" in self.options for sink in ("evt", "spec"))
+        random = any(f"{sink}_backpressure" in self.options for sink in ("evt", "spec"))
+        return windows and not random
+
+    def _sink(self, sink):
+        pairs = [int(v) for v in self.options.get(f"{sink}_stalls", "").split()]
+        try:
+            return Sink(list(zip(pairs[0::2], pairs[1::2])),
+                        int(self.options.get(f"{sink}_stall_until", -1)))
+        except ValueError as error:
+            raise ModelError(str(error)) from error
+
+    def _entry(self, item, column):
+        """Entry cycle of a record or column: X(h) + 2 + 4s, or V(h) + 436 + 128s."""
+        h, release, _, beats, index = item
+        if not column:
+            return release - 1 + 4 * (beats[0] >> 32 & 0xF)
+        pace = self.runs[index].timeline.pace
+        if pace is None or h not in pace.hop_v:
+            raise ModelError(f"hop {h}: the column entry cycles need the paced read-out")
+        return pace.hop_v[h] + 436 + 128 * (beats[1] & 0xF)
+
+    def _exact_drops(self):
+        """Keep or drop every item at its entry cycle against the sink's known ready."""
+        build = self.build
+        self.presented_before_reset = []
+        streams = (("evt", self.records, False, build.evt_fifo_beats, RECORD_DELAY, "EVT_DROP"),
+                   ("spec", self.columns, True, build.spec_fifo_beats, COLUMN_DELAY, "SPEC_DROP"))
+        for sink, stream, column, size, delay, error in streams:
+            # Items of a run before the reset that would enter after it are never formed
+            entries = [self._entry(item, column) for item in stream]
+            formed = [(item, entry) for item, entry in zip(stream, entries)
+                      if self.reset_at is None or item[4] >= self.lost_runs or entry < self.reset_at]
+            fates = run_fifo([(entry, 4 if not column else 130) for _, entry in formed], size, delay,
+                             self._sink(sink), self.reset_at)
+            kept = []
+            for (item, entry), (fate, held, first, end) in zip(formed, fates):
+                h, slot = item[0], (item[3][0] >> 32 & 0xF) if not column else item[3][1] & 0xF
+                lost_run = self.reset_at is not None and item[4] < self.lost_runs
+                if fate == "dropped" and not lost_run:
+                    self.status.error(error, entry + 1)
+                if fate != "kept":
+                    self.log(f"{sink} hop {h} slot {slot}: {fate} at entry cycle {entry} "
+                             f"with {held} beats held")
+                # A record cut by the reset was presented, so its hop end is listed
+                if not column and fate == "lost" and first < self.reset_at:
+                    self.presented_before_reset.append((h, item[2], item[1]))
+                kept.append(fate == "kept")
+            drops = sum(1 for fate in fates if fate[0] == "dropped")
+            self.log(f"{sink} stream: {kept.count(True)} items kept, {drops} dropped, "
+                     f"{len(fates) - kept.count(True) - drops} lost at the reset")
+            if column:
+                self.columns = [item[:4] for (item, _), k in zip(formed, kept) if k]
+            else:
+                self.formed_records = [(item[3], k) for (item, _), k in zip(formed, kept)
+                                       if self.reset_at is None or item[4] >= self.lost_runs]
+                self.records = [item[:4] for (item, _), k in zip(formed, kept) if k]
 
     def _drops(self):
         build = self.build

@@ -52,6 +52,7 @@ def write_outputs(model, out):
     # Hop end of every hop whose records are presented, and the release of a late hop
     presented = list(model.presented_before_reset)
     presented += [(h, t_end, release) for h, release, t_end, beats in model.records]
+    presented.sort(key=lambda item: item[2])
     for h, t_end, release in presented:
         line = f"{h} {t_end}" + (f" {release}" if release != t_end + model.build.l_dec else "")
         if not timing or timing[-1] != line:

@@ -22,6 +22,7 @@ import stft  # noqa: E402
 import stimulus  # noqa: E402
 from common import ModelError, column_window, range_window, rne, round_away, signed, twiddles  # noqa: E402
 from fft import fft_fixed  # noqa: E402
+from fifo import Sink, run_fifo  # noqa: E402
 from ingest import ingest  # noqa: E402
 from model import Model  # noqa: E402
 from regs import StatusBits  # noqa: E402
@@ -804,6 +805,34 @@ def test_stalls():
     # A window edge inside a column's entry with the FIFO near full is undecided
     check(undecided(columns[:4], 512, "0 15000"), "a column around a window end must be undecided")
     check(undecided(columns[:2], 512, "0 6000 5500 9000"), "overlapping windows must be refused")
+
+    step("drops at the entry cycle against a known sink, worked by hand")
+
+    def fates(items, size, delay, windows, reset_at=None):
+        return [fate[0] for fate in run_fifo(items, size, delay, Sink(windows), reset_at)]
+
+    # Sixteen records fill 64 beats; the window end decides the seventeenth at 9000
+    records = [(2000 + 40 * i, 4) for i in range(16)] + [(9000, 4)]
+    check(fates(records, 64, 1, [(0, 8996)])[16] == "kept", "four beats out before entry make room")
+    check(fates(records, 64, 1, [(0, 8997)])[16] == "dropped", "three beats out leave no room")
+    check(fates(records, 64, 1, [(0, 9000)])[16] == "dropped",
+          "a beat taken in the entry cycle makes no room")
+
+    # A window that starts with one record of room keeps exactly one more
+    records = [(2000 + 40 * i, 4) for i in range(16)] + [(9000, 4), (9004, 4)]
+    kept = fates(records, 64, 1, [(0, 8000), (8004, 20000)])
+    check(kept[16:] == ["kept", "dropped"], f"window after four beats out: {kept[16:]}")
+    kept = fates(records, 64, 1, [(0, 8000), (8003, 20000)])
+    check(kept[16:] == ["dropped", "dropped"], f"window after three beats out: {kept[16:]}")
+
+    # A column's first beat follows its entry by four cycles, then one beat a cycle
+    out = run_fifo([(100, 130)], 512, 4, Sink())
+    check(out[0][2:] == (104, 233), f"column beats from {out[0][2]} to {out[0][3]}")
+
+    # A reset empties the FIFO, so a part-taken item is lost and the count starts again
+    columns = [(100, 130), (300, 130), (500, 130), (700, 130), (30000, 130), (30200, 130)]
+    kept = fates(columns, 512, 4, [(110, 40000)], reset_at=20000)
+    check(kept == ["lost"] * 3 + ["dropped", "kept", "kept"], f"reset in a stall window: {kept}")
 
 
 def test_end_to_end():
