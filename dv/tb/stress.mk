@@ -5,3 +5,10 @@ STRESS_LARGE := large_stress_stall large_stress_writes large_stress_strobes larg
 
 $(foreach case,$(STRESS_SMALL),$(eval $(call TOP_TEST,$(case),small)))
 $(foreach case,$(STRESS_LARGE),$(eval $(call TOP_TEST,$(case),large)))
+
+# Sink stall windows placed beat by beat against the entry cycles, and a reset in a stall window
+STALL_EDGE_SMALL := small_stall_edges small_stall_reset
+STALL_EDGE_LARGE := large_stall_edges large_stall_reset
+
+$(foreach case,$(STALL_EDGE_SMALL),$(eval $(call TOP_TEST,$(case),small)))
+$(foreach case,$(STALL_EDGE_LARGE),$(eval $(call TOP_TEST,$(case),large)))

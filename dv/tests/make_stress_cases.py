@@ -4,9 +4,12 @@
 import argparse
 import json
 import random
+import sys
 from pathlib import Path
 
 CASES = Path(__file__).resolve().parent / "cases"
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+from fifo import COLUMN_DELAY, RECORD_DELAY, Sink, run_fifo  # noqa: E402
 RAMPS_PER_HOP = {"small": 16, "large": 32}
 SPACING = {"small": 2400, "large": 2800}
 FIRST_STROBE = 64
@@ -412,6 +415,164 @@ def alarm_case(build, seed, hops, per_hop):
     return case
 
 
+# FIFO sizes, decision latency and column entry of the specification
+SAMPLES = {"small": 256, "large": 512}
+SLOTS = {"small": 2, "large": 8}
+L_DEC = {"small": 2432, "large": 5120}
+COLUMN_ENTRY = {"small": 1603, "large": 3130}
+FIFO_BEATS = {"evt": 64, "spec": {"small": 512, "large": 2048}}
+
+
+def hop_end(build, spacing, first_ramp, hop):
+    """T_end of a hop of a run whose slot 0 is ramp first_ramp, one sample set a cycle."""
+    ramps = RAMPS_PER_HOP[build]
+    return FIRST_STROBE + (first_ramp + (hop + 1) * ramps - 1) * spacing + SAMPLES[build]
+
+
+def entries(build, spacing, first_ramp, hops, sink):
+    """Entry cycles of the records or columns (every slot live) of hops, on time."""
+    out = []
+    for hop in hops:
+        t_end = hop_end(build, spacing, first_ramp, hop)
+        for slot in range(SLOTS[build]):
+            if sink == "evt":
+                out.append(t_end + L_DEC[build] - 1 + 4 * slot)
+            else:
+                out.append(t_end + COLUMN_ENTRY[build] + 128 * slot)
+    return out
+
+
+class Stalls:
+    """Ready bursts of a sink that is otherwise stalled, placed against FIFO fills."""
+
+    def __init__(self, build, sink, items):
+        self.size = FIFO_BEATS[sink] if sink == "evt" else FIFO_BEATS[sink][build]
+        self.beats = 4 if sink == "evt" else 130
+        self.delay = RECORD_DELAY if sink == "evt" else COLUMN_DELAY
+        self.items = items
+        self.bursts = []
+
+    def windows(self, end):
+        edges, first = [], 0
+        for low, high in sorted(self.bursts):
+            if low > first:
+                edges.append([first, low])
+            first = high
+        edges.append([first, end])
+        return edges
+
+    def fates(self, end, extra=()):
+        items = sorted([(entry, self.beats) for entry in self.items] + list(extra))
+        return items, run_fifo(items, self.size, self.delay, Sink(self.windows(end)))
+
+    def held(self, cycle, end):
+        items, fates = self.fates(end, [(cycle, 0)])
+        return fates[items.index((cycle, 0))][1]
+
+    def end_edge(self, entry, target, shift, end):
+        """Ready from before entry so that target beats are held at entry, moved by shift."""
+        drain = self.held(entry - 1, end) - target
+        if drain < 0:
+            raise ValueError(f"entry {entry}: only {drain + target} beats held")
+        self.bursts.append((entry - drain + shift, entry + 2))
+
+    def start_edge(self, entry, target, shift, end):
+        """A window that starts with target beats held, moved by shift, before entry."""
+        drain = self.held(entry - 1, end) - target
+        if drain < 0:
+            raise ValueError(f"entry {entry}: only {drain + target} beats held")
+        self.bursts.append((entry - 300, entry - 300 + drain + shift))
+
+    def check(self, entry, fate, held, end):
+        items, fates = self.fates(end)
+        seen = fates[items.index((entry, self.beats))]
+        if seen[0] != fate or seen[1] != held:
+            raise ValueError(f"entry {entry}: {seen[0]} with {seen[1]} held, aimed at {fate} with {held}")
+
+
+def edge_probes(stalls, probe_entries, end):
+    """Windows that end and start with the FIFO one item from full, and edges at an entry."""
+    room = stalls.size - stalls.beats
+    plan = [("end", room, 0, "kept", room), ("end", room, 1, "dropped", room + 1),
+            ("start", room, 0, "kept", room), ("start", room, -1, "dropped", room + 1)]
+    for shift, fate, held in ((-1, "kept", room), (0, "dropped", room + 1), (1, "dropped", room + 1)):
+        plan.append(("entry", room + 1, shift, fate, held))
+    for entry, (kind, target, shift, fate, held) in zip(probe_entries, plan):
+        if kind == "end":
+            stalls.end_edge(entry, target, shift, end)
+        elif kind == "start":
+            stalls.start_edge(entry, target, shift, end)
+        else:
+            # Fill to one beat more than an item's room, then end the window at the entry
+            stalls.start_edge(entry, target, 0, end)
+            stalls.bursts.append((entry + shift, entry + 2))
+        stalls.check(entry, fate, held, end)
+    return len(plan)
+
+
+def edge_case(build, seed, spacing):
+    """Stall windows of both sinks placed beat by beat against the entry cycles."""
+    ramps = RAMPS_PER_HOP[build]
+    slots = SLOTS[build]
+    fill = {"evt": 64 // (4 * slots), "spec": 2}
+    first_probe = max(fill.values())
+    hops = first_probe + 8
+    case = {"build": build, "seed": seed, "hops": hops, "spacing": spacing, "tol": 16}
+    if build == "small":
+        case["scene"] = {"room": "bathroom", "bodies": WALKERS}
+        case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 4}]
+    else:
+        case["scene"] = {"room": "bedroom", "bodies": LARGE_OCCUPANTS}
+        case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 8},
+                              {"slot": 2, "body": 2, "span": 8}]
+        extra = [(20, 4, 0), (140, 8, -3), (200, 8, 1), (60, 8, 3), (250, 8, -4)]
+        case["registers"] = [
+            {"name": f"SLOT_CFG{slot}",
+             "value": {"manual": 1, "range_start": start, "span": span, "angle": angle}}
+            for slot, (start, span, angle) in enumerate(extra, start=3)]
+    end = hop_end(build, spacing, 0, hops - 1) - ramps * spacing // 2
+    case["flags"] = {"paced": True}
+    for sink in ("evt", "spec"):
+        items = entries(build, spacing, 0, range(hops), sink)
+        stalls = Stalls(build, sink, items)
+        probes = [items[hop * slots] for hop in range(first_probe, hops)]
+        count = edge_probes(stalls, probes, end)
+        print(f"stress cases: {build} {sink}: {count} edges on hops {first_probe} to "
+              f"{first_probe + count - 1}", flush=True)
+        case["flags"][f"{sink}_stalls"] = stalls.windows(end)
+    return case
+
+
+def reset_stall_case(build, seed, spacing, reset_hop, hops):
+    """A reset inside a stall window of both sinks, with an item partly taken on each."""
+    ramps = RAMPS_PER_HOP[build]
+    slots = SLOTS[build]
+    case = edge_case(build, seed, spacing)
+    case["hops"] = hops
+    case["flags"] = {"paced": True}
+    reset = FIRST_STROBE + (reset_hop * ramps + 1) * spacing + (200 if build == "small" else 312)
+    case["reset"] = {"hop": reset_hop, "ramp": 1, "offset": reset - FIRST_STROBE
+                     - (reset_hop * ramps + 1) * spacing, "restart": True}
+
+    # The new run anchors on the first TX0 strobe after its start, two ramps after the reset
+    restart_ramp = reset_hop * ramps + 2
+    new_hops = hops - reset_hop
+    for sink in ("evt", "spec"):
+        before = entries(build, spacing, 0, range(reset_hop), sink)
+        after = entries(build, spacing, restart_ramp, range(new_hops), sink)
+        first_beat = before[0] + (RECORD_DELAY if sink == "evt" else COLUMN_DELAY)
+
+        # Take one beat of a record or ten of a column, then stall through the reset and
+        # past as many new items as would overflow the FIFO if the old ones still counted
+        taken = 1 if sink == "evt" else 10
+        last = {"evt": {"small": 8, "large": 16}, "spec": {"small": 4, "large": 16}}[sink][build]
+        windows = [[0, first_beat - 10], [first_beat + taken, after[last] + 200]]
+        case["flags"][f"{sink}_stalls"] = windows
+        print(f"stress cases: {build} {sink}: stalled from cycle {first_beat + taken} to "
+              f"{after[last] + 200}, reset at cycle {reset}", flush=True)
+    return case
+
+
 CASE_MAKERS = {
     "small_stress_stall": lambda: stall_case("small", 303, 24, 9, 2, 8),
     "large_stress_stall": lambda: stall_case("large", 306, 12, 3, 2, 7),
@@ -431,6 +592,10 @@ CASE_MAKERS = {
     "small_stress_alarm": lambda: alarm_case("small", 381, 16, 2),
     "large_stress_alarm": lambda: alarm_case("large", 382, 18, 3),
     "large_stress_writes": lambda: writes_case("large", 313, 12, 4, [4, 5, 6, 7], [0, 1]),
+    "small_stall_edges": lambda: edge_case("small", 391, 2400),
+    "large_stall_edges": lambda: edge_case("large", 392, 2800),
+    "small_stall_reset": lambda: reset_stall_case("small", 393, 2400, 4, 10),
+    "large_stall_reset": lambda: reset_stall_case("large", 394, 3700, 3, 6),
 }
 
 
