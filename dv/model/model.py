@@ -257,9 +257,10 @@ class Run:
                 start, late = self.plan[h]
                 release = start + 3
                 if late:
-                    self.status.error("LATE", start)
+                    self.status.error("LATE", start + 1)
             self.release[h] = release
-            self.status.irq(IRQ_HOP_DONE, release)
+            # HOP_DONE is set in X(h) + 1, two cycles before the first record beat
+            self.status.irq(IRQ_HOP_DONE, release - 2)
             hop_records = []
             for i, entry in enumerate(table):
                 s = state[i]
@@ -286,10 +287,14 @@ class Run:
                                                            f["total"], swing, params)
                     alarm_entered = int(s.state == event.ALARM and before != event.ALARM)
                     candidate_entered = int(s.state == event.CANDIDATE and before != event.CANDIDATE)
+                # A decision sets its bit three cycles after its feature set leaves
+                decided = release
+                if self.timeline.pace is not None and h in self.timeline.pace.hop_v:
+                    decided = self.timeline.pace.hop_v[h] + 593 + 128 * i + 3
                 if alarm_entered:
-                    self.status.irq(IRQ_ALARM, release)
+                    self.status.irq(IRQ_ALARM, decided)
                 if candidate_entered:
-                    self.status.irq(IRQ_CANDIDATE, release)
+                    self.status.irq(IRQ_CANDIDATE, decided)
                 f["swing"] = swing
                 hop_records.append(self._record(h, i, entry, s, f, valid, g, gaps, clip,
                                                 alarm_entered, candidate_entered, late))
