@@ -94,38 +94,43 @@ other kind is not excused.
        the line of sight and falling mostly across it. A fall at 6.3 m
        (``tune-large-fall-beside-walker-02``) never passed 14 bins and was
        missed. No single ``FALL_SWING`` separates the two.
-   * - Bound on ``STATUS.BUSY`` after a stop
-     - Test gap
-     - The specification gives the cycle in which ``BUSY`` falls after a
-       stop, the last end of the work queued at the stop, and its worst case
-       at or above the minimum spacing (``doc/interface.rst``, Busy after a
-       stop). The bound checker of ``brk_rsp`` asserts in every test that
-       binds it that ``BUSY`` is low once that work has ended and never rises
-       while the run is stopped. It runs in simulation only, because the
-       register proof takes ``BUSY`` as a free input. No top-level case yet
-       reads ``BUSY`` at the cycle the specification gives, because the model
-       does not compute it.
-   * - Drops at the edge of a sink stall
-     - Test gap
-     - The specification fixes the entry cycle of every record and column
-       and the drop rule in that cycle (``doc/interface.rst``, FIFOs and
-       drops). The model does not use them yet, so it still refuses an item
-       whose fate depends on them. No case has a stall window that starts or
-       ends with a FIFO one item from full, and stall windows are not
-       combined with a reset.
+   * - Start in the cycle in which ``BUSY`` falls
+       (``test-regs-spec-busy-start-small``, ``test-regs-spec-busy-start-large``)
+     - Failing test
+     - A start written while the block is busy must take effect in the first
+       cycle in which ``BUSY`` is low (``doc/interface.rst``, Run control).
+       After a stop in the cycle of a hop end, ``BUSY`` reads high from cycle
+       F - 1 and low from cycle F, as Busy after a stop gives. A ``STATUS``
+       read with its access phase in F returns START_PENDING high and RUNNING
+       low in both builds, and one with its access phase in F + 1 returns
+       RUNNING high, so the RTL starts the run one cycle late.
+   * - Drops under random backpressure
+     - Weakness
+     - The model keeps or drops every record and column from its entry cycle
+       when each sink follows its stall windows alone, and the stall-edge
+       cases check this beat by beat. With random backpressure the ready
+       pattern is drawn in the testbench, so the model still bounds the FIFO
+       fill and refuses an item that the bounds cannot decide
+       (``doc/model.rst``, Limits). The stress cases with random
+       backpressure therefore use seeds on which the model decides every
+       item.
+   * - Set cycles of the timeline errors in the model
+     - Weakness
+     - The model sets MISSING, EARLY, WRONG_TX, CUT_SHORT, OVERRUN, STRAY,
+       REANCHOR and PAIR_GAP in the cycle of their cause and CLIP in the
+       cycle of the chirp's last sample set, one and two cycles before the
+       set cycles of ``doc/interface.rst`` (Status and errors). Its final
+       status is therefore wrong for a case that places a W1C write in the
+       set cycle of one of these errors, or for CLIP in the cycle before it.
+       No model case does, and the register cases
+       (``test-regs-spec-w1c-small``, ``test-regs-spec-w1c-large``) check the
+       rule from the ports.
    * - Hop without a pending-hop entry
      - Test gap
      - No test reaches a hop that finds both pending-hop entries taken. Its
        ``EVT_DROP`` set cycle, its count beside a record dropped in the same
        cycle and its term in the fall of ``BUSY`` after a stop are specified
        from the RTL, and no test in ``make test`` runs them.
-   * - Status clear in the cycle of a hardware set
-     - Test gap
-     - The specification gives the set cycle of every status bit relative to
-       its cause at the ports, so a W1C write can be placed in it from the
-       ports. Only the unit test ``test-regs`` places one there, with
-       internal probes. The top-level cases keep every clear at least 2,300
-       cycles from an event.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The

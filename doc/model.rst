@@ -173,8 +173,9 @@ test that disagrees with one of them is resolved in the specification first.
 * The strobe that completes a re-anchoring run counts as EARLY as well as
   REANCHOR. Sample sets of an OVERRUN ramp count as STRAY.
 * PAIR_GAP is raised in the cycle the pair's second ramp is resolved, CLIP in
-  the cycle of the chirp's last sample, HOP_DONE, ALARM and CANDIDATE in the
-  release cycle T_end(h) + L_DEC. ERROR is set by every error other than CLIP.
+  the cycle of the chirp's last sample, HOP_DONE and LATE in X(h) + 1, and
+  ALARM and CANDIDATE in f + 3 in a paced case and in the release cycle
+  T_end(h) + L_DEC otherwise. ERROR is set by every error other than CLIP.
 * A slot that is not live has range start 0, span 1 and angle 0, as the
   specification says, and the beamformer writes its ring with these values.
 * Detections are numbered peak by peak, in order of falling power with the
@@ -206,6 +207,24 @@ with their FIFOs, so the reset may fall while a hop is decided. The first
 record released before the reset stays presented on the stalled sink, and its
 hop end is listed in ``exp_timing.txt`` for the decision latency check.
 
+Sinks with known ready
+~~~~~~~~~~~~~~~~~~~~~~
+
+When a case gives stall windows (``evt_stalls``, ``spec_stalls``) and
+neither sink has random backpressure, every beat the sinks take is known, and
+``dv/model/fifo.py`` replays both FIFOs item by item. Record s of hop h enters
+in X(h) + 2 + 4s and the column of live slot s in V(h) + 436 + 128s, so the
+case must be paced. An item is kept when the beats already kept, less those
+transferred in cycles before its entry, leave room for it, and a dropped item
+sets its error bit with the set cycle e + 1. Beat j of a kept item is
+presented from e + 1 + j (record) or e + 4 + j (column), after the beat
+before it, and transfers in the first cycle after that in which its sink is
+ready. The specification gives the first beat into an empty FIFO, and the
+model takes the later beats to follow one a cycle. A reset empties both FIFOs
+(``reset_at``): an item not wholly transferred before it is lost, a record cut
+in this way still lists its hop end in ``exp_timing.txt``, and the new run
+fills an empty FIFO. A stall until a cycle may be combined with the windows.
+
 The model fails, rather than guessing, in these cases:
 
 * A restart, or a reset, that may fall while a unit is still busy with the
@@ -223,18 +242,18 @@ The model fails, rather than guessing, in these cases:
   stalled are modelled. Random backpressure is taken to drain both FIFOs
   between hops, so it drops nothing.
 * A record or column whose drop under stall windows (``evt_stalls``,
-  ``spec_stalls``) depends on timing. The model bounds the fill of the FIFO
-  when an item's first beat is written: at most every beat kept since the
-  FIFO was last surely empty, and at least that less one beat for each cycle
-  outside the windows since then. A record enters in the 4S cycles from its
-  hop's release and a column from T_end(h) to the same end. The FIFO is
-  surely empty once the sink has been ready for as many cycles as it holds
-  beats, plus 16, after the last entry (four times as many plus 64 with
-  random backpressure), and a window edge may move the sink's ready by two
-  cycles. The item is kept when the upper bound leaves room for it and
-  dropped when the lower bound does not, and the model fails otherwise.
-  Stall windows are not modelled together with a stall until a cycle or a
-  reset.
+  ``spec_stalls``) with random backpressure depends on timing. The model
+  bounds the fill of the FIFO when an item's first beat is written: at most
+  every beat kept since the FIFO was last surely empty, and at least that
+  less one beat for each cycle outside the windows since then. A record
+  enters in the 4S cycles from its hop's release and a column from T_end(h)
+  to the same end. The FIFO is surely empty once the sink has been ready for
+  as many cycles as it holds beats, plus 16, after the last entry (four times
+  as many plus 64 with random backpressure), and a window edge may move the
+  sink's ready by two cycles. The item is kept when the upper bound leaves
+  room for it and dropped when the lower bound does not, and the model fails
+  otherwise. Stall windows with random backpressure are not modelled together
+  with a stall until a cycle or a reset.
 
 The model does not produce cycle timing beyond T_end(h), the release time and
 the status sampling cycle, except in a paced case. It does not model the

@@ -654,6 +654,73 @@ modelled drops. A partial item would shift every later column and record.
        and the columns of slot 7 of hop 1, all of hop 2 and slot 7 of hop 7
        (SPEC_DROP count 10).
 
+The stall-edge cases place the stall windows beat by beat against the entry
+cycles that ``doc/interface.rst`` gives (FIFOs and drops), with the sinks
+ready in every cycle outside the windows. ``dv/tests/make_stress_cases.py``
+works out each entry cycle from T_end(h) at the minimum-spacing formulas and
+places every ready burst with the same FIFO rule as the model
+(``dv/model/fifo.py``), and it stops if an edge misses its aim. Both sinks are
+stalled until each FIFO holds no room for another item. Then seven hops each
+test one edge on the first record and the first column of the hop:
+
+#. a window that ends with the FIFO one item from full, so the item fills it
+   exactly,
+#. the same window ending one cycle later, so one beat too many is held and
+   the item drops,
+#. a window that starts with the FIFO one item from full, so the item fills it
+   exactly,
+#. the same window starting one cycle earlier, so the item drops,
+#. with one beat more than an item's room held, a window that ends one cycle
+   before the entry cycle (kept), in the entry cycle (dropped, because the
+   beat taken in the entry cycle makes no room) and one cycle after it
+   (dropped).
+
+The reset cases take one beat of the first record and ten of the first
+column and then stall both sinks through a reset in hop 4 (small build) or
+hop 3 (large build). The column FIFO of both builds and the record FIFO of
+the large build are full before the reset and drop their later items. The
+``ID`` read in the first cycle after the reset and the new run follow, with
+the sinks still stalled until more new items than would fit beside the old
+ones. The cases are paced, and every kept and dropped item and both drop
+counts are compared with the model. Run two at a time on the shared machine,
+each took 36 to 77 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-stall-edges``
+     - 16
+     - 639,425
+     - Two walkers in manual slots, edges on hops 8 to 14. Records dropped:
+       slot 1 of hop 8, slot 0 of hop 9, slot 1 of hop 10, both of hop 11,
+       slot 1 of hop 12, slot 0 of hops 13 and 14 (EVT_DROP count 8).
+       Columns dropped: 13 while the FIFO fills, then the same pattern on
+       hops 8 to 14 (SPEC_DROP count 21)
+   * - ``top-large-stall-edges``
+     - 10
+     - 929,577
+     - Three occupants and eight manual slots, edges on hops 2 to 8. Of the
+       80 records 50 are dropped, 7 or 8 a hop from hop 2 on (EVT_DROP count
+       50), and of the 80 columns 51, one while the FIFO fills and then 7 or
+       8 a hop (SPEC_DROP count 51)
+   * - ``top-small-stall-reset``
+     - 10
+     - 409,025
+     - Four hops before the reset, eight records held and lost, four columns
+       held and lost and four dropped. After it, ten records kept and three
+       of ten columns dropped (SPEC_DROP count 3)
+   * - ``top-large-stall-reset``
+     - 6
+     - 754,395
+     - Three hops before the reset, 16 records and 15 columns held and lost,
+       8 records and 9 columns dropped. After it, 16 records kept (the FIFO
+       held 63 old beats at the reset) and 15 columns, one dropped
+       (SPEC_DROP count 1)
+
 The write cases set ``TRACK_EN`` and rewrite the shadowed registers at
 random cycles: ``CLUTTER``, ``FLOOR``, ``MOTION``, ``STILL``, ``BAND``,
 ``FALL``, ``STILL_HOPS``, ``GAP_LIMIT``, ``TRACK``, ``CFAR``, ``GATE``,
@@ -1139,7 +1206,15 @@ toggle and ``pready``, ``irq`` and both ``tvalid`` must stay low. The first
 access has its setup phase in the first cycle after the reset. The runs use a
 ramp spacing of 2,000 cycles (small build) or 3,000 (large build), a
 tolerance of 16 and slot 0 manual, and the watchdog stops a part at 800,000
-cycles. Each part took 1 to 15 s, run one at a time on the shared machine.
+cycles (2,000,000 for ``busy``). Each part took 1 to 15 s, run one at a time
+on the shared machine, and the five parts below that end the table 9 to 25 s,
+run two at a time.
+
+The ``w1c``, ``irq``, ``anchored``, ``busy`` and ``busy-start`` parts place
+each cause at the ports in a known cycle and work out the set cycle U, the
+fall of ``BUSY`` and the ``irq`` cycles from the rules of ``doc/interface.rst``
+(Status bits and counters, Status and errors, Busy after a stop). The
+testbench takes ``K_CLUT`` (38 small, 45 large) from the specification.
 
 .. list-table::
    :header-rows: 1
@@ -1212,6 +1287,43 @@ cycles. Each part took 1 to 15 s, run one at a time on the shared machine.
        3 L_DEC cycles, and every register reads its reset value
    * - ``reset-short``
      - The same with the reset held for one cycle only
+   * - ``w1c``
+     - For STRAY (a sample set), EARLY (a stray strobe), WRONG_TX (a strobe
+       in a window with the other TX) and MISSING (a slot left out, set in
+       E + TOL + 2), an error of the class and then a second one whose set
+       cycle U follows from the ports. A W1C of the class's bit with its
+       access phase in U - 1 and in U leaves the bit set and the count at
+       1, and one in U + 1 clears both. Stray sample sets and stray strobes
+       in two consecutive cycles count 2 each. A read with its setup phase
+       in U returns the count and the bit from before the error, and one in
+       U + 1 returns them after it.
+   * - ``irq``
+     - With ERROR enabled, ``irq`` rises in U + 2 after a stray sample set.
+       A W1C of ``IRQ_STATUS.ERROR`` in U - 1 drops ``irq`` for the one cycle
+       U + 1, one in U keeps it high, and one in U + 1 drops it in U + 3 for
+       good. An ``IRQ_ENABLE`` write in U - 1 or U raises ``irq`` in U + 2,
+       and one in U + 1 in U + 3. Every cycle from U - 1 to U + 4 is checked.
+   * - ``anchored``
+     - ANCHORED is low in a read whose setup phase is the cycle of the
+       anchoring strobe and high from the next cycle, in the first run and
+       in a run started again. ``HOP`` reads 1 in hop 1 and 2 in hop 2, and
+       ``LAST_HOP`` 1 after the release of hop 1. From the first read after
+       a stop, while the block is busy, with a start pending and after the
+       start, ANCHORED and ``HOP`` read 0 and ``LAST_HOP`` keeps 1
+   * - ``busy``
+     - ``BUSY`` read with its setup phase in the cycle before its fall F, in
+       F and after F, for a stop in an acquisition (F = w + 2), after the
+       first complete slow-time sample (F from the chirp and beamformer
+       times of Below the minimum spacing, 1,169 cycles after its last
+       sample set in the small build and 2,696 in the large build) and in
+       the cycle of a hop end (F = T_end + L_DEC + 4S - 1, 2,439 and 5,151
+       cycles after T_end). A stop in the cycle after the hop end is read in
+       F - 1 and F + 1 only. The bound checker of ``brk_rsp`` runs along.
+   * - ``busy-start``
+     - After a stop in the cycle of a hop end and a start written two cycles
+       later, a ``STATUS`` read with its access phase in F - 1 returns
+       START_PENDING and one in F returns RUNNING. Fails in both builds
+       (``doc/known_issues.rst``)
 
 ``make test-regs-header`` runs ``dv/unit/regs/check_header.py``, which reads
 the tables of ``doc/interface.rst`` (builds, registers, error bits, record and
