@@ -1289,8 +1289,9 @@ testbench takes ``K_CLUT`` (38 small, 45 large) from the specification.
      - The same with the reset held for one cycle only
    * - ``w1c``
      - For STRAY (a sample set), EARLY (a stray strobe), WRONG_TX (a strobe
-       in a window with the other TX) and MISSING (a slot left out, set in
-       E + TOL + 2), an error of the class and then a second one whose set
+       in a window with the other TX), MISSING (a slot left out, set in
+       E + TOL + 2) and CLIP (a clipped ramp, set two cycles after its last
+       sample set), an error of the class and then a second one whose set
        cycle U follows from the ports. A W1C of the class's bit with its
        access phase in U - 1 and in U leaves the bit set and the count at
        1, and one in U + 1 clears both. Stray sample sets and stray strobes
@@ -1303,6 +1304,8 @@ testbench takes ``K_CLUT`` (38 small, 45 large) from the specification.
        U + 1, one in U keeps it high, and one in U + 1 drops it in U + 3 for
        good. An ``IRQ_ENABLE`` write in U - 1 or U raises ``irq`` in U + 2,
        and one in U + 1 in U + 3. Every cycle from U - 1 to U + 4 is checked.
+       HOP_DONE of hop 0 meets a W1C in its set cycle T_end + L_DEC - 2 and
+       stays set, and ``irq`` rises with the first record beat.
    * - ``anchored``
      - ANCHORED is low in a read whose setup phase is the cycle of the
        anchoring strobe and high from the next cycle, in the first run and

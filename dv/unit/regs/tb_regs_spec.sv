@@ -1152,6 +1152,14 @@ module tb_regs_spec #(
         pulse_at(base, error_bit == ERR_EARLY, error_bit == ERR_STRAY);
         set_cycle = base + 301;
       end
+      ERR_CLIP: begin
+        // A clipped ramp before the one the clear meets, set in t0 + 2
+        ramp(anchor + k * SPACING, k % NUM_TX, 1'b1);
+        k++;
+        tx = k % NUM_TX;
+        set_cycle = last_sample(anchor, k) + 2;
+        k++;
+      end
       ERR_WRONG_TX: begin
         pulse_at(anchor + k * SPACING + 1, 1'b1, 1'b0, !(k % NUM_TX));
         k++;
@@ -1169,7 +1177,8 @@ module tb_regs_spec #(
   endtask
 
   task automatic pulse_error(input int error_bit, input longint set_cycle, input bit tx);
-    if (error_bit != ERR_MISSING)
+    if (error_bit == ERR_CLIP) ramp(set_cycle - SAMPLES_PER_RAMP - 3, tx, 1'b1);
+    else if (error_bit != ERR_MISSING)
       pulse_at(set_cycle - 1, error_bit != ERR_STRAY, error_bit == ERR_STRAY, tx);
   endtask
 
@@ -1177,10 +1186,10 @@ module tb_regs_spec #(
     return (offset < 0) ? "U - 1" : (offset > 0) ? "U + 1" : "U";
   endfunction
 
-  // W1C of ERR_STATUS in U - 1, U and U + 1 for four error classes
+  // W1C of ERR_STATUS in U - 1, U and U + 1 for five error classes
   task automatic check_clear_meets_set();
-    int classes[4] = '{ERR_STRAY, ERR_EARLY, ERR_WRONG_TX, ERR_MISSING};
-    string names[4] = '{"STRAY", "EARLY", "WRONG_TX", "MISSING"};
+    int classes[5] = '{ERR_STRAY, ERR_EARLY, ERR_WRONG_TX, ERR_MISSING, ERR_CLIP};
+    string names[5] = '{"STRAY", "EARLY", "WRONG_TX", "MISSING", "CLIP"};
     longint anchor;
     longint set_cycle;
     longint base;
@@ -1327,6 +1336,25 @@ module tb_regs_spec #(
         want.push_back((c - 1 >= set_cycle + 1) && (c - 1 >= set_cycle + offset + 1));
       expect_irq(set_cycle - 1, set_cycle + 4, want, {"IRQ_ENABLE in ", near(offset)});
     end
+
+    // HOP_DONE of hop 0, set in X + 1 = T_end + L_DEC - 2, meets a W1C in that cycle
+    $display("tb: HOP_DONE of hop 0 with a W1C in its set cycle");
+    write_rw(IRQ_ENABLE, 32'h1 << IRQ_HOP_DONE);
+    write_reg(IRQ_STATUS, 32'hF);
+    first_record_cycle = -1;
+    set_cycle = last_sample(anchor, RAMPS_PER_HOP - 1) + L_DEC - 2;
+    fork
+      ramps(anchor, k, RAMPS_PER_HOP - k, 1'b0);
+      access_at(set_cycle, 1'b1, IRQ_STATUS, 32'h1 << IRQ_HOP_DONE, value);
+    join
+    step(6);
+    want = '{0, 0, 0, 1, 1};
+    expect_irq(set_cycle - 1, set_cycle + 3, want, "HOP_DONE with a W1C in U");
+    if (first_record_cycle != set_cycle + 2)
+      fail($sformatf("first record beat in cycle %0d, irq rose in %0d", first_record_cycle,
+                     set_cycle + 2));
+    read_reg(IRQ_STATUS, value);
+    if (value[IRQ_HOP_DONE] !== 1'b1) fail($sformatf("IRQ_STATUS %h after hop 0", value));
     stop_and_drain();
   endtask
 
