@@ -7,6 +7,7 @@ import sys
 
 BUILDS = {"small": (1, 256, 2), "large": (2, 512, 8)}
 FLOOR = 60000
+MANUAL_PLACE = (100, 3, -1)
 FREE, TENTATIVE, LIVE = 0, 1, 2
 
 
@@ -15,15 +16,18 @@ def round_away(value):
 
 
 class Tracker:
-    """The tracker rules of the specification, on tracked slots with TRACK_EN set."""
+    """The tracker rules and the track table of the specification."""
 
     def __init__(self, channels, bins, slots):
         self.channels = channels
         self.bins = bins
         self.slots = [dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0, shadows=0)
                       for _ in range(slots)]
-        self.table = [dict(live=0, gen=0, start=0, span=1, angle=0) for _ in range(slots)]
+        self.table = [dict(live=0, manual=0, gen=0, start=0, span=1, angle=0)
+                      for _ in range(slots)]
         self.reborn = [False] * slots
+        self.died = set()
+        self.claimed = set()
         self.steer = {}
         for a in range(-channels // 2, channels // 2):
             for n in range(channels):
@@ -71,12 +75,13 @@ class Tracker:
                     detections.append((r, angles[second]))
         return detections
 
-    def run(self, power, vectors, held, p):
+    def run(self, power, vectors, held, manual, p):
         detections = self.detect(power, vectors, p)
         slots = self.slots
+        tracked = [not manual >> i & 1 for i in range(len(slots))]
         picks, gated = {}, set()
         for i, slot in enumerate(slots):
-            if slot["state"] == FREE:
+            if not tracked[i] or slot["state"] == FREE:
                 continue
             centre = slot["start"] + slot["span"] // 2
             for d, (r, a) in enumerate(detections):
@@ -96,6 +101,8 @@ class Tracker:
         assigned = {i: d for d, i in owner.items()}
         died = set()
         for i, slot in enumerate(slots):
+            if not tracked[i]:
+                continue
             if slot["state"] == LIVE:
                 if held >> i & 1:
                     continue
@@ -123,13 +130,14 @@ class Tracker:
                 else:
                     slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0, shadows=0)
         claims = []
+        self.claimed = set()
         for d, (r, a) in enumerate(detections):
             if d in owner or d in gated:
                 continue
             if any(abs(r - r_c) <= p["gate_range"] and abs(a - a_c) <= p["gate_angle"]
                    for r_c, a_c in claims):
                 continue
-            free = [i for i, slot in enumerate(slots) if slot["state"] == FREE]
+            free = [i for i, slot in enumerate(slots) if tracked[i] and slot["state"] == FREE]
             if not free:
                 break
             i = free[0]
@@ -138,8 +146,10 @@ class Tracker:
             self.move(slot, r, a)
             slots[i] = slot
             claims.append((r, a))
+            self.claimed.add(i)
             if p["birth"] == 1 and i in died:
                 self.reborn[i] = True
+        self.died = died
         return detections
 
     @staticmethod
@@ -147,16 +157,48 @@ class Tracker:
         slot["start"] = max(0, r - slot["span"] // 2)
         slot["angle"] = a
 
-    def swap(self):
-        for i, slot in enumerate(self.slots):
-            live = int(slot["state"] == LIVE)
+    def swap(self, track_en, manual, place):
+        for i in range(len(self.slots)):
             entry = self.table[i]
-            if live != entry["live"] or self.reborn[i]:
+            is_manual = manual >> i & 1
+            if is_manual or not track_en:
+                self.slots[i] = dict(state=FREE, start=0, span=1, angle=0, hits=0, misses=0,
+                                     shadows=0)
+            if is_manual:
+                live = 1
+                position = place
+            else:
+                live = int(self.slots[i]["state"] == LIVE)
+                slot = self.slots[i]
+                position = (slot["start"], slot["span"], slot["angle"]) if live else (0, 1, 0)
+            renew = (live != entry["live"] or is_manual != entry["manual"]
+                     or (is_manual and position != (entry["start"], entry["span"], entry["angle"]))
+                     or (not is_manual and track_en and self.reborn[i]))
+            if renew:
                 entry["gen"] = (entry["gen"] + 1) % 256
             entry["live"] = live
-            entry["start"], entry["span"], entry["angle"] = (
-                (slot["start"], slot["span"], slot["angle"]) if live else (0, 1, 0))
+            entry["manual"] = is_manual
+            entry["start"], entry["span"], entry["angle"] = position
             self.reborn[i] = False
+
+
+def slot_trace(tracker_args, p, hops, slot):
+    """For each hop: whether the slot died or was claimed, and its shadow count after the swap."""
+    tracker = Tracker(*tracker_args)
+    trace = []
+    for hop in hops:
+        track_en, manual = hop[3] if len(hop) > 3 else (1, 0)
+        died = claimed = False
+        if track_en:
+            tracker.run(hop[0], hop[1], hop[2], manual, p)
+            died, claimed = slot in tracker.died, slot in tracker.claimed
+        tracker.swap(track_en, manual, MANUAL_PLACE)
+        trace.append((died, claimed, tracker.slots[slot]["shadows"]))
+    return trace
+
+
+def runs_where(trace, field):
+    return [run for run, values in enumerate(trace) if values[field]]
 
 
 def base_params(**changes):
@@ -253,18 +295,53 @@ def cases(tracker_args):
     out.append(("shadowed slot", base_params(death=1, gate_range=8, gate_angle=0), hops))
 
     # A weaker occupant walks into a stronger one's peak and out again. Its
-    # slot stays on the stronger detection until 8 DEATH shadowed runs end it,
-    # and then the weaker occupant claims the slot again. Extra occupants far
-    # away fill the other slots, so no other slot is free.
+    # slot stays on the stronger detection until 8 DEATH shadowed runs end it.
+    # Extra occupants far away fill the other slots, so no other slot is free.
     extras = [(70 + 12 * k, 39) for k in range(slots - 2)]
-    steps = [52, 48, 44, 42, 38, 36, 31, 30, 29, 28, 27, 26, 25]
-    hops = []
-    for q in steps:
-        occupants = [(40, 41), (q, 40)] + extras
-        hops.append((power_with(bins, occupants),
-                     {r: steered(probe, [(0, 100)]) for r, _ in occupants}, 0))
-    out.append(("slot shadowed until it dies", base_params(death=1, gate_range=8, gate_angle=0),
-                hops))
+    shadow_params = base_params(death=1, gate_range=8, gate_angle=0)
+
+    def walk(steps, settings=None):
+        hops = []
+        for step, q in enumerate(steps):
+            occupants = [(40, 41), (q, 40)] + extras
+            hop = (power_with(bins, occupants),
+                   {r: steered(probe, [(0, 100)]) for r, _ in occupants}, 0)
+            if settings and step in settings:
+                hop += (settings[step],)
+            hops.append(hop)
+        return hops
+
+    # Out of every gate when the slot dies, so the weaker occupant claims it in
+    # the same run
+    hops = walk([52, 48, 44, 42, 38, 36, 31, 30, 29, 28, 27, 26, 25])
+    trace = slot_trace(tracker_args, shadow_params, hops, 1)
+    assert runs_where(trace, 0) == [10] and runs_where(trace, 1) == [0, 10], trace
+    out.append(("slot shadowed until it dies", shadow_params, hops))
+
+    # Still inside the gates before the update when the slot dies, so the
+    # weaker occupant claims it only once it leaves the stronger one's gate
+    hops = walk([52, 48, 44, 42, 38] + [36] * 7 + [31, 30])
+    trace = slot_trace(tracker_args, shadow_params, hops, 1)
+    assert runs_where(trace, 0) == [10] and runs_where(trace, 1) == [0, 12], trace
+    out.append(("slot shadowed until it dies inside a gate", shadow_params, hops))
+
+    # A shadowed slot made manual for two hops comes back free, and the
+    # weaker occupant claims it again once it leaves the stronger one's gate.
+    # DEATH is 2 so that a slot kept through the manual hops would still be
+    # live after them.
+    steps = [52, 48, 44, 42, 42, 42, 42, 42, 42, 38, 36, 31]
+    return_params = base_params(death=2, gate_range=8, gate_angle=0)
+    hops = walk(steps, {6: (1, 2), 7: (1, 2)})
+    trace = slot_trace(tracker_args, return_params, hops, 1)
+    assert trace[5][2] == 3 and trace[6][2] == 0, trace
+    assert runs_where(trace, 0) == [] and runs_where(trace, 1) == [0, 11], trace
+    out.append(("shadowed slot made manual", return_params, hops))
+
+    # The tracker switched off for two hops frees every tracked slot
+    hops = walk(steps, {6: (0, 0), 7: (0, 0)})
+    trace = slot_trace(tracker_args, return_params, hops, 1)
+    assert trace[5][2] == 3 and trace[6][2] == 0 and runs_where(trace, 0) == [], trace
+    out.append(("tracker switched off with a shadowed slot", return_params, hops))
 
     # Births: a second peak inside a live slot's gate claims nothing
     hops = [(power_with(bins, [(80, 40)]), {80: steered(probe, [(0, 100)])}, 0)]
@@ -309,10 +386,12 @@ def main():
         tracker = Tracker(*tracker_args)
         lines.append(" ".join(str(p[f]) for f in FIELDS) + f" {len(hops)}")
         seen = []
-        for power, vectors, held in hops:
-            detections = tracker.run(power, vectors, held, p)
-            tracker.swap()
-            lines.append(str(held))
+        for hop in hops:
+            power, vectors, held = hop[:3]
+            track_en, manual = hop[3] if len(hop) > 3 else (1, 0)
+            detections = tracker.run(power, vectors, held, manual, p) if track_en else []
+            tracker.swap(track_en, manual, MANUAL_PLACE)
+            lines.append(f"{held} {track_en} {manual} " + " ".join(str(v) for v in MANUAL_PLACE))
             lines.append(" ".join(f"{v:x}" for v in power))
             entries = [(r, n, re, im) for r, vector in sorted(vectors.items())
                        for n, (re, im) in enumerate(vector)]
@@ -320,7 +399,7 @@ def main():
             lines.extend(f"{r} {n} {re} {im}" for r, n, re, im in entries)
             for entry in tracker.table:
                 lines.append(f"{entry['live']} {entry['gen']} {entry['start']} {entry['span']} "
-                             f"{entry['angle']}")
+                             f"{entry['angle']} {entry['manual']}")
             live = [(i, e["start"], e["angle"]) for i, e in enumerate(tracker.table) if e["live"]]
             seen.append(f"{detections} -> live {live}")
         print(f"directed: {args.build}: {name}: " + "; ".join(seen), flush=True)

@@ -863,7 +863,7 @@ module tb_track #(
     return value;
   endfunction
 
-  task automatic check_directed(input int hop, input int expected[S][5], input int gen0[S]);
+  task automatic check_directed(input int hop, input int expected[S][6], input int gen0[S]);
     for (int i = 0; i < S; i++) begin
       logic [TT_W-1:0] entry;
       int gen_step;
@@ -873,9 +873,10 @@ module tb_track #(
       if (entry[TT_LIVE] !== 1'(expected[i][0]) || gen_step != expected[i][1] ||
           int'(entry[TT_RANGE_LSB+:8]) != expected[i][2] ||
           int'(entry[TT_SPAN_LSB+:4]) != expected[i][3] ||
-          entry[TT_ANGLE_LSB+:4] !== 4'(expected[i][4]))
+          entry[TT_ANGLE_LSB+:4] !== 4'(expected[i][4]) ||
+          entry[TT_MANUAL] !== 1'(expected[i][5]))
         fail($sformatf(
-             "directed hop %0d slot %0d: live %0d, generation +%0d, range %0d, span %0d, angle %0d; expected %0d, +%0d, %0d, %0d, %0d",
+             "directed hop %0d slot %0d: live %0d, generation +%0d, range %0d, span %0d, angle %0d, manual %0d; expected %0d, +%0d, %0d, %0d, %0d, %0d",
              hop,
              i,
              entry[TT_LIVE],
@@ -885,11 +886,13 @@ module tb_track #(
              signed4(
                  int'(entry[TT_ANGLE_LSB+:4])
              ),
+             entry[TT_MANUAL],
              expected[i][0],
              expected[i][1],
              expected[i][2],
              expected[i][3],
-             expected[i][4]
+             expected[i][4],
+             expected[i][5]
              ));
     end
   endtask
@@ -909,9 +912,10 @@ module tb_track #(
     runs = read_int(fd);
     for (int run = 0; run < runs; run++) begin
       logic [CFG_W-1:0] cfg;
+      logic [CFG_W-1:0] closed_cfg;
       int hops;
       int gen0[S];
-      int expected[S][5];
+      int expected[S][6];
       cfg = '0;
       cfg[HC_TRACK_EN] = 1'b1;
       cfg[HC_MAX_DET_LSB+:4] = 4'(read_int(fd));
@@ -932,11 +936,31 @@ module tb_track #(
       pulse_run_start(cfg);
       @(negedge clk);
       for (int i = 0; i < S; i++) gen0[i] = int'(track_table[i*TT_W+TT_GEN_LSB+:8]);
+      closed_cfg = cfg;
       for (int hop = 0; hop < hops; hop++) begin
-        int held, entries;
-        swap_for_hop(hop, hop > 0, cfg);
+        logic [CFG_W-1:0] hop_cfg;
+        int held, entries, manual, manual_range, manual_span, manual_angle;
+        swap_for_hop(hop, hop > 0, closed_cfg);
         if (hop > 0) check_directed(hop - 1, expected, gen0);
         held = read_int(fd);
+
+        // Apply the hop's TRACK_EN and manual slots
+        hop_cfg = cfg;
+        hop_cfg[HC_TRACK_EN] = 1'(read_int(fd));
+        manual = read_int(fd);
+        manual_range = read_int(fd);
+        manual_span = read_int(fd);
+        manual_angle = read_int(fd);
+        for (int i = 0; i < S; i++) begin
+          int sc;
+          sc = HC_SLOT_LSB + i * SLOT_CFG_W;
+          if (manual >> i & 1) begin
+            hop_cfg[sc+SC_MANUAL] = 1'b1;
+            hop_cfg[sc+SC_RANGE_LSB+:8] = 8'(manual_range);
+            hop_cfg[sc+SC_SPAN_LSB+:4] = 4'(manual_span);
+            hop_cfg[sc+SC_ANGLE_LSB+:4] = 4'(manual_angle);
+          end
+        end
         for (int r = 0; r < B; r++) begin
           logic [55:0] value;
           if ($fscanf(fd, "%h", value) != 1) begin
@@ -955,10 +979,11 @@ module tb_track #(
           im = read_int(fd);
           vector_mem[n*B+bin] = {24'(im), 24'(re)};
         end
-        for (int i = 0; i < S; i++) for (int f = 0; f < 5; f++) expected[i][f] = read_int(fd);
-        run_hop(hop, cfg, 1'b0, held);
+        for (int i = 0; i < S; i++) for (int f = 0; f < 6; f++) expected[i][f] = read_int(fd);
+        run_hop(hop, hop_cfg, 1'b0, held);
+        closed_cfg = hop_cfg;
       end
-      swap_for_hop(hops, 1'b1, cfg);
+      swap_for_hop(hops, 1'b1, closed_cfg);
       check_directed(hops - 1, expected, gen0);
     end
     $fclose(fd);
