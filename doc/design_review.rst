@@ -255,6 +255,59 @@ build and at T_end(h) + 1,894 against 2,432 in the small build, and the
 large build's minimum spacing of 2,761 follows from the release rules with
 eight kept peaks.
 
+Review of the shadow limit
+--------------------------
+
+The shadow limit of the tracker was reviewed in the same way, from the
+documents alone. No RTL or model code was read and no test was run for these
+rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-5
+     - Small build, gates at reset, ``DEATH`` 8, the geometry of R3-1. Slot 1
+       is frozen at bin 44 and has been shadowed on P's detection (40, 0) for
+       63 runs, and Q's own detection is at (36, 0). In run 64 the shadow
+       count of slot 1 reaches 64 and the slot dies. The gates are taken from
+       the state before the update, so Q's detection lies in the gates of
+       slot 1 (8 bins off) and slot 0 (4 bins off) and claims nothing in
+       that run. Tracker and track table timing (Detector and
+       association) said that the occupant hidden by the slot can claim it
+       at once.
+     - Minor
+     - Tracker and track table timing now says that a slot freed by its
+       shadow count can be claimed in the same run only by a detection
+       outside every gate before the update. Q claims a slot in the first
+       run in which its detection lies in no gate of a slot taking part. The
+       specification already said so and is unchanged.
+     - ``test-track_small``, ``test-track_large`` (directed cases "slot
+       shadowed until it dies", claimed in the run of its death, and "slot
+       shadowed until it dies inside a gate", claimed two runs later, when
+       Q leaves slot 0's gate)
+   * - R4-6
+     - The specification did not say what becomes of a tracked slot's state
+       across hops in which the slot is manual or ``TRACK_EN`` is clear.
+       Slot 1 is tracked with a shadow count of 63 at ``DEATH`` 8, and
+       ``SLOT_CFG[1].MANUAL`` is set for a few hops and cleared, or
+       ``TRACK_EN`` is cleared and set. Kept, the slot comes back live at
+       its old position and dies on its first shadowed run. Freed, it comes
+       back free.
+     - Minor
+     - A slot that is manual in a hop's set, and every tracked slot of a hop
+       with ``TRACK_EN`` clear, is free in the tracker's state after that
+       hop with all counts at zero. A reading of ``brk_track`` and of the
+       model showed that both already clear this state at the swap, so only
+       the specification changed.
+     - ``test-track_small``, ``test-track_large`` (directed cases "shadowed
+       slot made manual" and "tracker switched off with a shadowed slot")
+
 Findings of verification
 ------------------------
 

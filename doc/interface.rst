@@ -920,8 +920,13 @@ Tracker
 ~~~~~~~
 
 The tracker runs once per hop on the hop's summed power, off the decision
-path. It is skipped, and the non-manual slots keep their state, for a hop
-whose last slow-time sample is a gap.
+path. It is skipped for a hop whose last slow-time sample is a gap, and with
+TRACK_EN set the tracked slots then keep their state. A slot that is manual
+in a hop's set is free in the tracker's state after that hop, with its hit,
+miss and shadow counts at zero, and so is every tracked slot of a hop with
+TRACK_EN clear, whether the hop ends in a gap or not. A slot whose MANUAL is
+cleared, and every tracked slot once TRACK_EN is set again, therefore starts
+free, and only a birth makes it live.
 
 * CA-CFAR, smallest of. For each range bin r, the leading cells are the bins
   r - GUARD - TRAIN to r - GUARD - 1 and the lagging cells the bins

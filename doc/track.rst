@@ -105,14 +105,17 @@ requires. A live slot whose pick went to another slot is shadowed and keeps
 its miss count. It adds one to its own 7-bit shadow count instead, which is
 cleared when the slot is claimed or is assigned and moves, and it is freed
 when the count reaches 8 DEATH (``DEATH`` shifted left by three). A slot freed
-this way also counts as free for the births of the same hop, so the occupant
-it hid can claim it at once. While the pairs are tested, every detection
-inside the gate of a slot taking part is marked, and a marked detection claims
-no slot. A held slot's pick is further limited to its own span, while its full
-gate still marks detections. In the first cycle of a detection's birth step it
-is compared with the positions of the detections that claimed a slot earlier
-in the run, and in the second it claims a slot unless one of them is within
-the gates.
+this way also counts as free for the births of the same hop. The gates are
+those of the state before the update, the dying slot's own included, so only
+a detection outside all of them can claim the slot in that run. The occupant
+it hid is usually still inside one of them, and claims a slot in the first
+run in which its detection lies in no gate of a slot taking part. While the
+pairs are tested, every detection inside the gate of a slot taking part is
+marked, and a marked detection claims no slot. A held slot's pick is further
+limited to its own span, while its full gate still marks detections. In the
+first cycle of a detection's birth step it is compared with the positions of
+the detections that claimed a slot earlier in the run, and in the second it
+claims a slot unless one of them is within the gates.
 
 Slot entries
 ------------
@@ -135,6 +138,10 @@ Slot entries
    * - Free, or tracked with ``TRACK_EN`` clear
      - 0
      - 0, 1, 0
+
+At the swap the unit clears the tracker state of a slot that is manual in the
+closed hop's set, and of every slot when ``TRACK_EN`` is clear. Such a slot
+is free for the next run with all counts at zero, whatever its state before.
 
 The generation advances when the live flag or the manual flag changes, and
 for a manual slot whose range start, span or angle changes. Birth and death
@@ -161,15 +168,29 @@ held slot's span or peak below the minimum range, or (with more than two
 slots) no shared detection or shadowed slot.
 
 Directed cases follow. ``dv/unit/track/directed.py`` holds a second,
-independent implementation of the detection and association rules in Python.
-It writes the hop powers, channel vectors, held flags and expected tables of
-sixteen short runs, and the testbench checks every slot of every table against
-them. The runs cover two occupants in one range bin, the second angle at the
-largest SECOND that keeps it, at one more and switched off, a target one bin
-below the minimum range, at it and at bin 0 with a minimum range of 0, three
-peak widths, a weak occupant beside a strong one, a shadowed slot, a slot left
-on a stronger occupant's detection after a weaker occupant walked through its
-peak (it dies after 8 DEATH shadowed runs and the weaker occupant claims it
-again), a birth kept out by a gate, a held slot that leaves a detection
-outside its span to a farther slot, and the two body peaks of a newcomer,
-which start one track.
+independent implementation of the detection, association and table rules in
+Python. It writes the hop powers, channel vectors, held flags, ``TRACK_EN``
+and manual slots of nineteen short runs with their expected tables, and the
+testbench checks every field of every slot of every table against them.
+Fifteen of the runs cover two occupants in one range bin, the second angle at
+the largest SECOND that keeps it, at one more and switched off, a target one
+bin below the minimum range, at it and at bin 0 with a minimum range of 0,
+three peak widths, a weak occupant beside a strong one, a shadowed slot, a
+birth kept out by a gate, a held slot that leaves a detection outside its span
+to a farther slot, and the two body peaks of a newcomer, which start one
+track.
+
+The other four follow a weaker occupant that walks through a stronger one's
+peak at the same angle, while extra occupants fill every other slot. In the
+first two, its slot stays on the stronger detection and dies after 8 DEATH
+shadowed hops. In the first of them the weaker occupant's detection lies
+outside every gate by then, so it claims the slot in the hop in which the
+slot dies. In the second it stays inside the stronger occupant's gate, so the
+slot is claimed two hops after it dies, in the hop in which the detection
+leaves that gate. The third and fourth make the shadowed slot manual for two
+hops, or clear ``TRACK_EN`` for two hops, with a ``DEATH`` of 2 so that a
+kept slot would still be live after them. The slot must come back free, and
+a slot is claimed only once the weaker occupant leaves the stronger one's
+gate. For each of the four the generator asserts, from its own
+implementation, the hops in which the slot dies and is claimed, and for the
+last two its shadow count before and after the hops that free it.
