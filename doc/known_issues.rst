@@ -131,21 +131,25 @@ other kind is not excused.
        2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
    * - Shadow limit against long merges
      - Weakness
-     - A shadowed slot dies after 8 DEATH shadowed runs, 64 at the reset
-       DEATH of 8. Two walkers that share one peak for longer lose the
-       hidden walker's track, and it is born again with a new generation
-       once its peak returns. In the full-length crossings (``make
+     - A shadowed slot dies after 8 DEATH shadowed runs, 64 at the reset DEATH
+       of 8. Two walkers that share one peak for longer lose the hidden
+       walker's track. It is born again with a new generation only once its
+       detection lies outside the gate of every slot taking part, so a walker
+       still within the range gate of the other one's slot is not tracked even
+       when its own peak has returned. In the full-length crossings (``make
        model-full-length``) the longest stretch of one slot between two
-       assignments was 56 shadowed runs in the small build and 60 in the
-       large build, counted with a copy of the model that logs the shadow
-       count. A slower crossing, or a DEATH below 8, can therefore end a
-       walker's track during the merge.
+       assignments was 56 shadowed runs in the small build and 60 in the large
+       build, counted with a copy of the model that logs the shadow count. A
+       slower crossing, or a DEATH below 8, can therefore end a walker's track
+       during the merge.
    * - Angle resolution of the small build
      - Weakness
      - The four-channel angle step cannot separate two occupants about 1.4
-       angle bins apart in one range bin. Their beams merge into one peak
-       near angle 0 and there is no second local maximum, so only shadowing
-       keeps the second slot alive while they share the bin. In the
+       angle bins apart in one range bin. Their beams merge into one peak near
+       angle 0 and there is no second local maximum, so only shadowing keeps
+       the second slot alive while they share the bin, and for at most 8 DEATH
+       runs without an assignment (64 at the reset DEATH of 8). In the
        full-length crossing (``make model-full-length``) both tracks survive,
-       but each slot leaves its own walker for 11 to 18 hops around the
-       crossing.
+       but the two slots leave their own walkers for 43 and 24 hops, in
+       stretches of 7 to 13 hops around the crossing and one of 16 hops
+       (hops 640 to 655) well after it.

@@ -939,11 +939,12 @@ Run it with ``make model-full-length`` or, for one case,
 not part of ``make test`` because it takes far longer than two minutes. The
 crossing took 41 to 151 s (small build) and 144 to 642 s (large build) on
 the shared machine, one build and scenario at a time. With the present
-tracker rules the crossing passes in both builds (large build: 15 births and
-7 deaths in all, none of them of a walker's first track). In the small build
-each slot leaves its own walker for 18 and 14 hops around the crossing (hops
-443 to 470) and returns. With
-the present tracker and column scaling, the small-build forward fall alarmed
+tracker rules the crossing passes in both builds (large build: 11 births and
+4 deaths in all, none of them of a walker's first track). In the small build
+the outbound walker's slot is off its walker and not held for 43 hops (443 to
+453, 456 to 462, 472 to 480 and 640 to 655) and the inbound walker's slot for
+24 hops (457 to 469 and 478 to 488), and both return. With the present
+tracker and column scaling, the small-build forward fall alarmed
 at hop 3,577 (first candidate at hop 407, 142 to 610 s) and the sideways
 fall at hop 3,699 (first candidate at hop 525, 143 to 599 s). In the large
 build the forward fall alarmed at hop 3,573 (first candidate at hop 406,
