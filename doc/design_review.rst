@@ -337,8 +337,10 @@ with the fix made since, and the cases that were worked without a fault.
        check of the early release stays as specified.
      - The assertions in every clutter and top-level test.
        ``test-top-large-stress-strobes`` has a TX1 ramp cut short after a
-       live TX0 ramp. No top-level case drives a TX0 OVERRUN followed by a
-       TX1 ramp cut short in one sample (``doc/known_issues.rst``)
+       live TX0 ramp. ``test-top-large-cv-overrun-cut`` drives a TX0
+       OVERRUN and a TX1 ramp cut short in one sample, seven times between
+       live samples. It fails on two other findings and is listed in
+       ``doc/known_issues.rst``
    * - R4-10
      - Hop power, no fault in the schedule. Worked: a read and a write in
        one cycle (gaps of 1 and 3 cycles), gaps of 5 and 9 cycles, a hop

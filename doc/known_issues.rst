@@ -25,10 +25,36 @@ other kind is not excused.
        in every unit and top-level test, but no proof covers it, and a read
        that met a write would return the data of the previous read with no
        flag. The ownership depends on the owner check of the early release
-       after a TX1 gap. No top-level case drives a large-build sample whose
-       TX0 ramp is an OVERRUN gap and whose TX1 ramp is cut short after a
-       live sample, the case in which a release without that check would
-       let the next TX0 chirp write into the beamformer's pass.
+       after a TX1 gap. ``test-top-large-cv-overrun-cut`` drives seven
+       large-build samples whose TX0 ramp is an OVERRUN gap and whose TX1
+       ramp is cut short, each between live samples. In its run at seed 1
+       the assertion held, and the model kept the next TX0 chirp waiting
+       for the release of the live sample before the gap by 273 to 1,109
+       cycles. Only at hop 2 sample 13 (1,109 cycles) would a release
+       without the owner check have put that chirp's first writes inside
+       the beamformer's pass. At the other six samples it would show only
+       as an admission that differs from the model. That test fails for
+       other reasons (see its own row).
+   * - Channel vectors of a gap sample and a late hop power
+       (``test-top-large-cv-overrun-cut``)
+     - Failing test
+     - Every record, column, ring sample, channel vector and chirp
+       admission matched the model, and the model's chirps pass the case's
+       own check, but the run at seed 1 fails twice. First, the bound
+       checker's ``a_cv_write_after_reads`` fails at hop 2 sample 5 and hop
+       4 sample 8. In both samples the TX0 chirp is complete and the TX1
+       ramp is an OVERRUN gap. The specification frees the TX0 group when
+       that gap is issued, and the TX0 chirp of the next sample then writes
+       it during the beamformer's pass over the gap sample, whose channel
+       vectors no unit reads. The checker seems to count that pass as a
+       read. Its body was not read. Second, the hop power of hop 4 differs.
+       Hop 5 starts with an OVERRUN gap whose descriptor comes one cycle
+       after the last complete chirp of hop 4, and the testbench scores the
+       hop power on that descriptor from the snapshot taken 64 cycles after
+       the chirp before. Recomputed from the model's channel vectors, the
+       seen sums lack the last chirp in 229 bins and hold one lane pair of
+       it in bins 0 to 26. Neither is shown to be a fault of the RTL, and
+       the checker and the testbench must be settled before it can be.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - The envelopes are found on exact sums of the column bins, so they

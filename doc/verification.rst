@@ -491,7 +491,9 @@ outcome depends on, so it does not rest on reset values. The large-build
 cases run at a ramp spacing of 2,800 cycles where the table gives no other
 figure (see the minimum spacing below).
 Cases with a check column also run ``dv/model/checks/review.py`` on what the
-DUT streamed.
+DUT streamed, except ``top-large-cv-overrun-cut``, whose check
+(``dv/model/checks/overrun_cut.py``) runs on the model's chirps before the
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -607,6 +609,22 @@ DUT streamed.
        OVERRUN gaps in hop 2 (TX0 of samples 5 and 11) and clean hops 3
        and 4
      -
+   * - ``top-large-cv-overrun-cut``
+     - 7
+     - 553,577
+     - A spacing of 1,100 cycles in hop 2 and 1,150 in hop 4, 2,800
+       elsewhere, ``RAMP_TOL`` 37, ``TRACK_EN`` set and all eight slots
+       live from hop 1. In hop 2 samples 2, 8, 10, 13 and 15 and hop 4
+       samples 2 and 11, the TX0 strobe finds both banks busy and the TX1
+       ramp sends 300 sample sets and is cut short by the next strobe, which
+       comes 37 cycles early. Each such sample lies between live samples,
+       so the TX0 chirp of the sample after it must wait for the release of
+       the live sample before it. Listed as a failing test in
+       ``doc/known_issues.rst``.
+     - On the model's chirps: the OVERRUN and CUT_SHORT gaps of each
+       sample, two complete chirps on either side, and the next TX0 chirp
+       admitted no earlier than the earliest release of the sample before
+       the gap
    * - ``top-small-late``
      - 6
      - 234,625
