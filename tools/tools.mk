@@ -8,6 +8,9 @@ SIM            ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 SIM_DEFINE      = -D$(1)
 
+# Simulator options that the coverage model in Verilator leaves out
+SIM_COVERAGE_SKIP = --skip=--two-state= --skip-value=--two-state-module
+
 # Design-rule lint of the whole design: no latch, loop, undriven or multiply driven net
 ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
 
