@@ -8,6 +8,10 @@ SEED      ?= 1
 
 include tools/tools.mk
 
+# Order make targets by the CPU seconds in dv/run_times.tsv, the longest first
+LONGEST_FIRST = $(shell python3 -c "import sys; sys.path.insert(0, 'dv'); import run_tests; \
+                  print(' '.join(run_tests.longest_first(sys.argv[1:], run_tests.read_times())))" $(1))
+
 TESTS :=
 # The top-level fragment defines TOP_TEST, which the other top-level fragments use
 -include dv/tb/tests.mk
@@ -61,6 +65,12 @@ elab-%:
 # Run every registered test and summarize
 test:
 	python3 dv/run_tests.py --known doc/known_issues.rst $(TESTS)
+
+# Keep the CPU times of the last tests and mutants, which order later runs
+.PHONY: run-times
+run-times:
+	python3 dv/run_tests.py --merge-times $(BUILD_DIR)
+
 synth: $(addprefix synth-,$(BUILDS))
 
 # Apply each drawn mutant to a copy of the tree and run the test that must catch it
