@@ -74,6 +74,12 @@ run-times:
 synth: $(addprefix synth-,$(BUILDS))
 
 # Apply each drawn mutant to a copy of the tree and run the test that must catch it
-mutants:
+.PHONY: mutants-table mutants-tx1-correction-off
+
+mutants: mutants-table mutants-tx1-correction-off
+
+mutants-table:
 	python3 dv/mutants/mutants.py run
+
+mutants-tx1-correction-off:
 	bash dv/mutants/tx1_correction_off.sh

@@ -4,11 +4,13 @@
 draw: picks lines with shuf across the units' RTL files and applies the
 first operator of the fixed list that fits each line. New rows are appended
 to table.tsv, so earlier draws keep their numbers.
-run: applies each mutant to a copy of the tree and runs its killing test.
+run: applies each mutant to its own copy of the tree and runs its killing
+test, several mutants at a time.
 """
 
 import argparse
 import csv
+import os
 import re
 import shutil
 import subprocess
@@ -16,6 +18,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import JobSlots, longest_first, read_times, run_jobs, run_timed  # noqa: E402
 TABLE = Path(__file__).resolve().parent / "table.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
@@ -176,54 +180,71 @@ def copy_tree(copy):
             shutil.copy2(source, copy / item)
 
 
+def run_mutant(row, work, timeout):
+    """Apply one mutant to its own copy of the tree and judge it; return its lines and outcome."""
+    lines = []
+    copy = work / row["id"]
+    copy_tree(copy)
+    target = copy / row["file"]
+    text = target.read_text().splitlines() if target.exists() else []
+    index = locate(text, int(row["line"]) - 1, row["old"])
+    if index is None:
+        return [f"{row['id']}: its line is gone, not run"], "unbuilt"
+    text[index] = text[index].replace(row["old"], row["new"])
+    target.write_text("\n".join(text) + "\n")
+    where = f"{row['id']} {row['unit']} {row['file']}:{row['line']}"
+    test = row["test"]
+    if test.startswith("waived:"):
+        return [f"{where} waived, {test[7:].strip()}"], "waived"
+    if test.startswith("equivalent:"):
+        script = test[11:].strip()
+        lines.append(f"{where} -> equivalence proof {script}")
+        code, cpu = run_timed(["bash", str(ROOT / script), str(copy)], copy / "proof.log", None,
+                              cwd=copy)
+        (copy / "cpu.txt").write_text(f"{cpu:.1f}\n")
+        proved = code == 0
+        lines.append("   proved equivalent" if proved else
+                     f"   proof failed or undecided, log {copy / 'proof.log'}")
+        return lines, "killed" if proved else "survived"
+    lines.append(f"{where} -> test-{test}")
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "brk_rsp",
+                           "-f", "rtl/brk_small.f"], cwd=copy, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return lines + ["   does not build"], "unbuilt"
+    log = copy / "test.log"
+    code, cpu = run_timed(["make", "--no-print-directory", f"test-{test}"], log, timeout, cwd=copy)
+    (copy / "cpu.txt").write_text(f"{cpu:.1f}\n")
+    if code is None:
+        outcome = "survived (wall-clock limit, no kill)"
+    else:
+        outcome = verdict(code, log.read_text(errors="replace"))
+    lines.append(f"   {outcome}")
+    return lines, "killed" if outcome == "killed" else "survived"
+
+
 def run(args):
     rows = [row for row in load() if not args.units or row["unit"] in args.units]
+    rows = [row for row in rows if not args.only or row["id"] in args.only]
     work = ROOT / "build" / "mutants"
-    killed, survived, unbuilt, waived = [], [], [], []
-    for row in rows:
-        if args.only and row["id"] not in args.only:
-            continue
-        copy = work / row["id"]
-        copy_tree(copy)
-        target = copy / row["file"]
-        lines = target.read_text().splitlines() if target.exists() else []
-        index = locate(lines, int(row["line"]) - 1, row["old"])
-        if index is None:
-            print(f"{row['id']}: its line is gone, not run")
-            unbuilt.append(row["id"])
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        target.write_text("\n".join(lines) + "\n")
-        test = row["test"]
-        if test.startswith("waived:"):
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} waived, {test[7:].strip()}")
-            waived.append(row["id"])
-            continue
-        if test.startswith("equivalent:"):
-            script = test[11:].strip()
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> equivalence proof {script}",
-                  flush=True)
-            proof = subprocess.run(["bash", str(ROOT / script), str(copy)], cwd=copy,
-                                   capture_output=True, text=True)
-            outcome = "proved equivalent" if proof.returncode == 0 else "proof failed or undecided"
-            print(f"   {outcome}")
-            (killed if proof.returncode == 0 else survived).append(row["id"])
-            continue
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> test-{test}", flush=True)
-        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "brk_rsp",
-                               "-f", "rtl/brk_small.f"], cwd=copy, capture_output=True, text=True)
-        if lint.returncode != 0:
-            print("   does not build")
-            unbuilt.append(row["id"])
-            continue
-        try:
-            result = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
-                                    capture_output=True, text=True, timeout=args.timeout)
-            outcome = verdict(result.returncode, result.stdout + result.stderr)
-        except subprocess.TimeoutExpired:
-            outcome = "survived (wall-clock limit, no kill)"
-        print(f"   {outcome}")
-        (killed if outcome == "killed" else survived).append(row["id"])
+    results = {"killed": [], "survived": [], "unbuilt": [], "waived": []}
+    slots = JobSlots(args.jobs)
+
+    def report(row, result):
+        if isinstance(result, Exception):
+            print(f"{row['id']}: the runner could not run it: {result}", flush=True)
+            results["survived"].append(row["id"])
+            return
+        lines, outcome = result
+        print("\n".join(lines), flush=True)
+        results[outcome].append(row["id"])
+
+    # Run the mutants side by side, longest first, and print each as it ends
+    by_name = {f"mutant-{row['id']}": row for row in rows}
+    order = longest_first(list(by_name), read_times())
+    run_jobs([by_name[name] for name in order], lambda row: run_mutant(row, work, args.timeout),
+             report, slots)
+    killed, survived = sorted(results["killed"]), sorted(results["survived"])
+    waived, unbuilt = sorted(results["waived"]), sorted(results["unbuilt"])
     print(f"{len(killed)} killed or proved equivalent, {len(survived)} survived, "
           f"{len(waived)} waived, {len(unbuilt)} not run")
     if survived:
@@ -245,6 +266,7 @@ def main():
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     copy_parser = sub.add_parser("copy")
     copy_parser.add_argument("folder", type=Path)
     args = parser.parse_args()
