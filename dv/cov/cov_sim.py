@@ -6,14 +6,17 @@ import fcntl
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
 from pathlib import Path
 
-VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+# Verilate with a main and no build, so that the C++ build can share the runtime
+VERILATOR_FLAGS = ["--main", "--exe", "--timing", "--assert", "--coverage-line", "--coverage-user",
                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
                    "--output-split-cfuncs", "1000"]
+RUNTIME_SETTINGS = re.compile(r"^VM_(?!CLASSES|SUPPORT|GLOBAL|USER_CLASSES|PREFIX|MODPREFIX)\w+ = .*$", re.M)
 BUILD_LIST = re.compile(r"rtl/brk_(small|large)\.f$")
 
 
@@ -53,10 +56,49 @@ def build_group(lists):
     return "common"
 
 
+def run_logged(command, log, cwd=None):
+    with open(log, "a") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd).returncode
+
+
+def share_runtime(work, obj_dir, top, jobs, log):
+    """Take the compiled Verilator runtime from the first model built with the same settings.
+
+    Every model compiles the same runtime sources with the same settings, which
+    takes longer than the model's own code. The first build compiles them and
+    keeps the objects, and later builds copy them in with a fresh time stamp,
+    so their make does not compile them again.
+    """
+    classes = (obj_dir / f"V{top}_classes.mk").read_text()
+    names = re.findall(r"^\s+(verilated\w*)\s*\\?$", classes, re.M)
+    if not names:
+        raise SystemExit(f"cov_sim: no runtime sources listed in {obj_dir}/V{top}_classes.mk")
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    settings = "\n".join([version, *sorted(RUNTIME_SETTINGS.findall(classes)), *names])
+    runtime = work / f"runtime-{hashlib.sha1(settings.encode()).hexdigest()[:12]}"
+    runtime.mkdir(parents=True, exist_ok=True)
+    files = [f"{name}.{suffix}" for name in names for suffix in ("o", "d")]
+    with open(runtime / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (runtime / "built").exists():
+            objects = [f"{name}.o" for name in names]
+            if run_logged(["make", "-j", str(jobs), "-f", f"V{top}.mk", *objects], log, obj_dir) != 0:
+                raise SystemExit(f"cov_sim: Verilator runtime build failed, log {log}")
+            for name in files:
+                shutil.copy2(obj_dir / name, runtime / name)
+            (runtime / "built").touch()
+            return
+        for name in files:
+            shutil.copyfile(runtime / name, obj_dir / name)
+
+
 def build(obj_dir, top, compile_args, jobs):
     """Build the model once per argument set, holding a lock against other tests."""
     obj_dir.mkdir(parents=True, exist_ok=True)
     binary = obj_dir / f"V{top}"
+    log = obj_dir / "build.log"
     with open(obj_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
 
@@ -64,16 +106,17 @@ def build(obj_dir, top, compile_args, jobs):
         if (obj_dir / "built").exists() and binary.exists():
             return binary
         start = time.time()
+        log.write_text("")
         command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, *compile_args,
-                   "--Mdir", str(obj_dir), "-j", str(jobs)]
-        with open(obj_dir / "build.log", "w") as log:
-            log.write(" ".join(command) + "\n")
-            log.flush()
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
-        if result.returncode != 0 or not binary.exists():
-            tail = (obj_dir / "build.log").read_text(errors="replace").splitlines()[-25:]
+                   "--Mdir", str(obj_dir)]
+        status = run_logged(command, log)
+        if status == 0:
+            share_runtime(obj_dir.parent, obj_dir, top, jobs, log)
+            status = run_logged(["make", "-j", str(jobs), "-f", f"V{top}.mk"], log, obj_dir)
+        if status != 0 or not binary.exists():
+            tail = log.read_text(errors="replace").splitlines()[-25:]
             print("\n".join(tail))
-            raise SystemExit(f"cov_sim: Verilator build of {top} failed, log {obj_dir}/build.log")
+            raise SystemExit(f"cov_sim: Verilator build of {top} failed, log {log}")
         (obj_dir / "built").touch()
         print(f"cov_sim: {top} model ready in {time.time() - start:.0f} s ({obj_dir})", flush=True)
     return binary
