@@ -224,6 +224,8 @@ def main():
     parser.add_argument("--log-dir", type=Path, default=Path("build/logs"))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--coverage-sim", help="simulator command that adds a coverage run")
+    parser.add_argument("--coverage-tests", default="", help="tests that take it, one string")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -245,10 +247,21 @@ def main():
     slots = JobSlots(args.jobs)
     cpu_times = {}
 
+    covered = set(args.coverage_tests.split()) if args.coverage_sim else set()
+    missing = covered - set(args.tests)
+    if missing:
+        raise SystemExit("coverage asked for tests that are not registered: " + " ".join(sorted(missing)))
+
     def run_one(name):
         log = args.log_dir / f"{name}.log"
+        command = ["make", "--no-print-directory", f"test-{name}"]
+        env = None
+        if name in covered:
+            # Run the simulator and then the coverage model on the same case
+            command.append(f"SIM={args.coverage_sim}")
+            env = dict(os.environ, COV_TEST=name)
         start = time.time()
-        code, cpu = run_timed(["make", "--no-print-directory", f"test-{name}"], log, args.timeout)
+        code, cpu = run_timed(command, log, args.timeout, env=env)
         return code == 0, time.time() - start, cpu, log
 
     def report(name, result):

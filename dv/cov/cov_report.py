@@ -211,12 +211,47 @@ def build_files(build):
             if RTL_FILE.match(line.strip())}
 
 
+def check_runs(data, tests, known):
+    """Check the recorded result of each test's coverage runs; return the failures.
+
+    A test without a run, or with a run that failed, fails the check unless the
+    known issues list it as a failing test.
+    """
+    results = defaultdict(list)
+    for path in data.glob("*/*.status"):
+        test = path.name.rsplit("-", 1)[0]
+        results[test].append((path, path.read_text().strip()))
+    failures = []
+    for test in tests:
+        runs = results.get(test, [])
+        bad = [f"{path.with_suffix('.log')}: {verdict}" for path, verdict in runs if verdict != "pass"]
+        if runs and not bad:
+            continue
+        listed = f"test-{test}" in known
+        reason = "; ".join(bad) if bad else "no coverage run recorded"
+        print(f"cov_report: {test}: {reason}" + (", listed as a failing test" if listed else ""))
+        if not listed:
+            failures.append(test)
+    print(f"cov_report: {len(tests)} tests with coverage runs, {len(failures)} failed")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", type=Path, required=True)
     parser.add_argument("--exclude", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--runs", help="tests whose recorded coverage runs must have passed")
+    parser.add_argument("--known", type=Path, help="known issues, for the failing tests")
     args = parser.parse_args()
+
+    if args.runs is not None and args.known is None:
+        parser.error("--runs needs --known")
+    failed_runs = []
+    if args.runs is not None:
+        sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+        from run_tests import known_failures
+        failed_runs = check_runs(args.data, args.runs.split(), known_failures(args.known))
 
     entries = read_exclusions(args.exclude)
     common = sorted((args.data / "common").glob("*.dat"))
@@ -265,7 +300,9 @@ def main():
         print(f"  {name:<12} lines {lines:5.1f}%  branches {branches:5.1f}%, {verdict} the "
               f"{GOAL:.0f}% goal")
     print(f"missed lines and branches are listed in {args.out}/*_missed.txt")
-    return 1 if stale else 0
+    if failed_runs:
+        print("coverage runs failed: " + ", ".join(failed_runs))
+    return 1 if stale or failed_runs else 0
 
 
 if __name__ == "__main__":

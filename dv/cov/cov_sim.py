@@ -6,9 +6,11 @@ import fcntl
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -20,13 +22,21 @@ RUNTIME_SETTINGS = re.compile(r"^VM_(?!CLASSES|SUPPORT|GLOBAL|USER_CLASSES|PREFI
 BUILD_LIST = re.compile(r"rtl/brk_(small|large)\.f$")
 
 
-def split_arguments(argv):
-    """Sort the simulator arguments into compile and run parts."""
+def split_arguments(argv, skip=(), skip_value=()):
+    """Sort the simulator arguments into compile and run parts.
+
+    Options that only the simulator takes are left out: those starting with an
+    entry of skip, and those named in skip_value together with their value.
+    """
     compile_args, run_args, lists = [], [], []
     top, seed = None, "1"
     items = iter(argv)
     for item in items:
-        if item == "-f":
+        if item in skip_value:
+            next(items)
+        elif any(item.startswith(prefix) for prefix in skip):
+            continue
+        elif item == "-f":
             path = next(items)
             lists.append(path)
             compile_args += ["-f", path]
@@ -122,43 +132,115 @@ def build(obj_dir, top, compile_args, jobs):
     return binary
 
 
+def build_in_thread(built, obj_dir, top, compile_args, jobs):
+    try:
+        built["binary"] = build(obj_dir, top, compile_args, jobs)
+    except SystemExit as error:
+        built["error"] = str(error)
+
+
+def shadow_folders(run_args, shadow):
+    """Copy every folder that a plusarg names, and point the plusarg at the copy.
+
+    The simulator reads and writes the same folders, so the coverage model
+    gets copies taken before the simulator starts.
+    """
+    result = []
+    for index, item in enumerate(run_args):
+        name, equals, value = item.partition("=")
+        if equals and Path(value).is_dir():
+            copy = shadow / f"{index}-{name.lstrip('+')}"
+            shutil.copytree(value, copy)
+            item = f"{name}={copy}"
+        result.append(item)
+    return result
+
+
+def data_file(data_dir, test):
+    # Give every run its own data file in its build group
+    data_dir.mkdir(parents=True, exist_ok=True)
+    index = 0
+    while (data_dir / f"{test}-{index}.dat").exists():
+        index += 1
+    return data_dir / f"{test}-{index}.dat"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", type=Path, required=True, help="model build folder")
     parser.add_argument("--data", type=Path, required=True, help="coverage data folder")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--simulator", help="simulator command to run first, with the same arguments")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="prefix of a simulator option that the model leaves out")
+    parser.add_argument("--skip-value", action="append", default=[],
+                        help="simulator option that the model leaves out with its value")
     parser.add_argument("sim_args", nargs=argparse.REMAINDER)
     args = parser.parse_args()
 
     sim_args = args.sim_args[1:] if args.sim_args[:1] == ["--"] else args.sim_args
-    compile_args, run_args, lists, top, seed = split_arguments(sim_args)
+    compile_args, run_args, lists, top, seed = split_arguments(sim_args, args.skip, args.skip_value)
     group = build_group(lists)
+    test = os.environ.get("COV_TEST", top)
+    data = data_file(args.data / group, test)
 
     # Key the model by everything that changes its compilation
     key = hashlib.sha1("\0".join([top, *compile_args]).encode()).hexdigest()[:12]
-    binary = build(args.work / f"{top}-{key}", top, compile_args, args.jobs)
+    obj_dir = args.work / f"{top}-{key}"
 
-    # Give every run its own data file in its build group
-    test = os.environ.get("COV_TEST", top)
-    data_dir = args.data / group
-    data_dir.mkdir(parents=True, exist_ok=True)
-    index = 0
-    while (data_dir / f"{test}-{index}.dat").exists():
-        index += 1
-    data = data_dir / f"{test}-{index}.dat"
+    if args.simulator:
+        # Build the model while the simulator runs on the original folders,
+        # and keep copies of them for the model
+        shadow = data.with_suffix(".work")
+        shutil.rmtree(shadow, ignore_errors=True)
+        run_args = shadow_folders(run_args, shadow)
+        built = {}
+        builder = threading.Thread(target=build_in_thread,
+                                   args=(built, obj_dir, top, compile_args, args.jobs))
+        builder.start()
+        status = subprocess.run([*shlex.split(args.simulator), *sim_args]).returncode
+        sys.stdout.flush()
+        builder.join()
+        if "binary" not in built:
+            # A failed model build fails the coverage, not the simulator's test
+            print(built.get("error", "cov_sim: model build failed"), flush=True)
+            data.with_suffix(".status").write_text("fail, model build failed\n")
+            return status
+        binary = built["binary"]
+    else:
+        binary = build(obj_dir, top, compile_args, args.jobs)
 
     # Run it from the repository root, as the simulator does
     command = [str(binary), *run_args, f"+verilator+seed+{seed}",
                f"+verilator+coverage+file+{data}"]
+    if args.simulator:
+        # Keep the model's output apart from the test's and record its result
+        log = data.with_suffix(".log")
+        print(f"cov_sim: coverage run {' '.join(command)}, log {log}", flush=True)
+        with open(log, "w") as handle:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        verdict = coverage_verdict(result.returncode, data)
+        data.with_suffix(".status").write_text(verdict + "\n")
+        print(f"cov_sim: coverage run {verdict}", flush=True)
+        if verdict == "pass":
+            shutil.rmtree(shadow, ignore_errors=True)
+        return status
+
     print("cov_sim: " + " ".join(command), flush=True)
     result = subprocess.run(command)
-    if result.returncode != 0:
-        print(f"cov_sim: {top} exited with {result.returncode}")
-        return 1
-    if not data.exists():
-        print(f"cov_sim: {top} wrote no coverage data")
+    verdict = coverage_verdict(result.returncode, data)
+    if verdict != "pass":
+        print(f"cov_sim: {top} {verdict}")
         return 1
     return 0
+
+
+def coverage_verdict(returncode, data):
+    if returncode != 0:
+        return f"fail, exit {returncode}"
+    if not data.exists():
+        return "fail, no coverage data written"
+    return "pass"
 
 
 if __name__ == "__main__":
