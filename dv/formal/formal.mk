@@ -11,7 +11,7 @@ FORMAL_TASKS_event  = small large
 FORMAL_TASKS_regs   = small large
 FORMAL_TASKS_stream = beats256 beats512
 FORMAL_TASKS_ingest = small large
-FORMAL_TASKS_bf     = bmc cover
+FORMAL_TASKS_bf     = cover bmc
 FORMAL_TASKS_stft   = small large
 FORMAL_TASKS_feat   = small large
 
