@@ -20,10 +20,22 @@ totals. It fails when a build or a run fails, when a data file holds a line
 it cannot parse, and when an exclusion no longer matches anything. A run of a
 test that ``doc/known_issues.rst`` lists as a failing test still adds its
 data, and its failure is printed but does not fail the flow, as in ``make
-test``. You can
-print the figures again from the data of the last run with
-``make coverage-report`` and list the tests it runs with
-``make coverage-list``.
+test``. You can print the figures again from the data of the last run with
+``make coverage-report`` and list the tests it runs with ``make
+coverage-list``.
+
+``make check`` gives the results of ``make test`` and ``make coverage`` in
+one pass, and ``.ci/run`` uses it. Every registered test runs its recipe
+once with the simulator. For a test that coverage takes, the Verilator model
+runs right after the simulator on copies of the folders that the plusargs
+name (``+case=DIR``, ``+vectors=DIR``), taken before the simulator starts and
+kept beside the data until the run passes. The plant, the model and the
+checks after the simulation therefore run once per test. The test passes or
+fails on the simulator alone. The Verilator run writes its output to
+``<test>-<n>.log`` beside its data file and its result to
+``<test>-<n>.status``, and the report fails the flow when a test has no
+passing coverage run, unless the test is listed as a failing test. A test
+and its coverage run share the test runner's limit of 1800 s.
 
 .. list-table::
    :header-rows: 1
@@ -37,16 +49,21 @@ print the figures again from the data of the last run with
        (``work``) and the report (``report``)
    * - ``COV_JOBS``
      - ``nproc``
-     - Tests run at the same time
+     - Tests run at the same time by ``make coverage``. Under ``make -jN`` the
+       runs take the slots of that make instead.
    * - ``COV_TIMEOUT``
      - 1500
      - Seconds one test may take before it counts as failed
 
 ``dv/cov/cov_sim.py`` takes the simulator's arguments, builds the model for
 each distinct set of sources and defines under a lock, and runs it with the
-test's plusargs and seed. The report in ``report/small_missed.txt``,
-``large_missed.txt`` and ``both_missed.txt`` lists every missed line and
-branch arm with its source text.
+test's plusargs and seed. It leaves out the simulator's own options that
+``SIM_COVERAGE_SKIP`` in ``tools/tools.mk`` names. Every model compiles the
+same Verilator runtime with the same settings, so the first build compiles it
+into ``obj/runtime-<key>/`` and later builds copy the objects in. The runs
+start with the longest test first (``dv/run_times.tsv``). The report in
+``report/small_missed.txt``, ``large_missed.txt`` and ``both_missed.txt``
+lists every missed line and branch arm with its source text.
 
 A line is a source line inside a statement block. A branch is an arm of an
 ``if``, an arm of a ``?:`` or a ``case`` item. A point counts as covered when

@@ -1281,3 +1281,128 @@ from the hop of the model's last record.
        re-anchoring strobe has TX 1, so the first slot of hop 2 becomes a
        REANCHOR gap and the next slot takes the strobe
      - As above
+
+
+Continuous integration
+----------------------
+
+``.ci/run`` is the check that CI runs in a fresh clone. It installs SciPy,
+checks that every tool is present and then runs every phase in one make call
+with one job slot per core that ``nproc`` reports::
+
+   make -k -j$(nproc) mutants formal check lint elab
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What runs
+   * - ``mutants``
+     - The drawn mutants, each in its own copy of the tree, and the TX1
+       correction test bug (``dv/mutants/README.rst``)
+   * - ``formal``
+     - Every proof task as its own make target (``doc/formal.rst``)
+   * - ``check``
+     - Every registered test, and the Verilator coverage run of each test
+       that coverage takes, then the coverage report (``doc/coverage.rst``)
+   * - ``lint``, ``elab``
+     - Lint of both builds and the design-rule read of the whole design
+
+The phases share the slots of that make. ``dv/run_tests.py`` and
+``dv/mutants/mutants.py`` take a token from the job server of make for every
+job they start beyond their own slot, and the proof tasks and the runs of
+``make coverage`` are targets of sub-makes that use the same server. No phase
+waits for another, and no more jobs run at once than make has slots. With
+``-k`` every phase runs to its end when another fails, and ``.ci/run`` then
+fails. The same targets run alone with ``make -jN``, or without ``-j`` with
+one job per core for the tests and mutants and one at a time for the proofs.
+
+Within a phase the longest jobs start first, so that no long job is left for
+the end. ``dv/run_times.tsv`` holds the CPU seconds of each test and mutant
+from an earlier run, and ``make run-times`` writes those of the last run into
+it (``build/logs/times.tsv`` and ``build/mutants/*/cpu.txt``). A top-level
+test without an entry is estimated from the length of its case, and any other
+job without one starts after the measured jobs. The order changes no result.
+
+Time
+~~~~
+
+Reading and checking ``tb_rsp`` without running it takes the simulator 0.2 s,
+and ``top-small-static`` took as long with the simulator's cache folder as
+without it. A test's time is its simulation, so a shared compile would save
+nothing. The work that CI repeated lay elsewhere:
+
+* Each coverage run repeated its test's plant, model and checks. ``make
+  check`` runs them once and gives the coverage model copies of the same case
+  folders.
+* Each of the 25 coverage models compiled the same Verilator runtime, which
+  took 26.5 of the 45 CPU seconds that the build of ``tb_stft`` needed. It is
+  now compiled once.
+* The mutants and the proof tasks ran one after another, and the coverage
+  runs waited for the end of the tests. They now run side by side.
+
+The items below were timed on the shared machine, one or two jobs at a time,
+while other work loaded it. The figures are CPU seconds (user and system time
+of a job and every process it waited for, as the runners and
+``/usr/bin/time`` report them), because the wall time of a loaded machine
+says little. Each figure names the target that measured it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - CPU seconds
+     - Measured by
+   * - Nine tests (``top-small-static``, ``top-large-pair-gap``,
+       ``top-small-faults``, ``feat_code``, ``stft_small``, ``fft_sdf_128``,
+       ``mem``, ``bf_small``, ``regs-header``) with the coverage runs of the
+       eight that coverage takes, as before
+     - 620 (73 for the tests, 547 for the coverage)
+     - ``make test`` and ``make coverage`` on the committed tree before these
+       changes
+   * - The same, in one pass
+     - 473
+     - ``make -j2 check``
+   * - Fourteen top-level tests, in the simulator alone
+     - 20 to 184 each, 672 in all
+     - ``make test-<name>``, one or two at a time
+   * - Twenty-four tests of every kind with their coverage runs, including
+       the builds of 12 models
+     - 1,478
+     - ``make -j2 check``
+   * - Every proof task
+     - 252 (the ``bf`` cover task 172 s of wall time)
+     - ``make -j2 formal``
+   * - Mutants M03, M09, M12, M21, M29, M31 and M33
+     - 2, 2, 64, 247, 4, 236 and 1,294
+     - ``python3 dv/mutants/mutants.py run --only ...``
+   * - TX1 correction test bug
+     - 37
+     - ``make mutants-tx1-correction-off``
+   * - Lint and the design-rule read
+     - 14
+     - ``make lint elab``
+
+``make check`` gave the same coverage as ``make test`` and ``make coverage``
+on the nine tests: the same per-file table, the same missed lines and branch
+arms and the same counts of the checkers' cover properties. The mutants above
+were killed or proved equivalent as before.
+
+From these figures the whole run takes about 148 CPU minutes. The top-level
+tests were scaled from the 14 measured in the simulator by the length of each
+case. The coverage run of a top-level test was taken as 0.9 times its test in
+the simulator (0.85 over six measured cases), a unit test with its coverage
+run and model build as 45 CPU seconds (the measured ones took 18 to 149), and
+each mutant without a figure as 6 CPU seconds, the test of a killed mutant
+and the lint of its copy. Spread over 8 cores this is about 19 minutes, which
+is the estimated wall time of ``.ci/run`` on 8 cores. The same figures give
+about 172 CPU minutes for the flow before these changes, which ran its phases
+one after another and took 40 minutes.
+
+The longest single job is the equivalence proof of M33, seven proofs one
+after another (17 minutes of wall time on the loaded machine). It starts at
+once, so it ends within the estimate, but no number of cores makes the run
+shorter than this job. On 2 cores the whole run would take about 74 minutes.
+
+The wall time of a complete ``.ci/run`` on 8 cores has not been measured
+yet. ``.ci/run`` prints it at the end (``== all phases took``).
