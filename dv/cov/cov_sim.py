@@ -179,7 +179,17 @@ def main():
     args = parser.parse_args()
 
     sim_args = args.sim_args[1:] if args.sim_args[:1] == ["--"] else args.sim_args
-    compile_args, run_args, lists, top, seed = split_arguments(sim_args, args.skip, args.skip_value)
+    try:
+        compile_args, run_args, lists, top, seed = split_arguments(sim_args, args.skip,
+                                                                   args.skip_value)
+    except SystemExit as error:
+        if not args.simulator:
+            raise
+        # Arguments the model cannot take fail the coverage, not the simulator's test
+        print(error, flush=True)
+        data = data_file(args.data / "common", os.environ.get("COV_TEST", "unknown"))
+        data.with_suffix(".status").write_text(f"fail, {error}\n")
+        return subprocess.run([*shlex.split(args.simulator), *sim_args]).returncode
     group = build_group(lists)
     test = os.environ.get("COV_TEST", top)
     data = data_file(args.data / group, test)
