@@ -163,3 +163,12 @@ other kind is not excused.
        full-length crossing (``make model-full-length``) both tracks survive,
        but each slot leaves its own walker for 11 to 18 hops around the
        crossing.
+   * - Time of ``.ci/run``
+     - Unmeasured target
+     - A complete ``.ci/run`` has not been timed since its phases run in one
+       make call. From measured CPU times it is estimated at 19 minutes on 8
+       cores, within the half hour that CI is meant to take
+       (``doc/verification.rst``). On 2 cores the same work would take about
+       74 minutes, and the equivalence proof of mutant M33 alone runs about
+       17 minutes on any number of cores, because its seven proofs run one
+       after another.
