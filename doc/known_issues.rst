@@ -166,9 +166,10 @@ other kind is not excused.
    * - Time of ``.ci/run``
      - Unmeasured target
      - A complete ``.ci/run`` has not been timed since its phases run in one
-       make call. From measured CPU times it is estimated at 19 minutes on 8
+       make call. From measured CPU times it is estimated at 22 minutes on 8
        cores, within the half hour that CI is meant to take
        (``doc/verification.rst``). On 2 cores the same work would take about
-       74 minutes, and the equivalence proof of mutant M33 alone runs about
-       17 minutes on any number of cores, because its seven proofs run one
-       after another.
+       81 minutes. Two jobs take 17 to 21 minutes on any number of cores:
+       ``top-detect-small-enables`` with its Verilator coverage run, and the
+       equivalence proof of mutant M33, whose seven proofs run one after
+       another.

@@ -1370,6 +1370,11 @@ says little. Each figure names the target that measured it.
        the builds of 12 models
      - 1,478
      - ``make -j2 check``
+   * - Sixteen more top-level tests with their coverage runs, including the
+       builds of both ``tb_rsp`` models
+     - 2,190, of which ``top-detect-small-enables`` took 1,285 (991 in
+       Verilator)
+     - ``make -j2 check``
    * - Every proof task
      - 252 (the ``bf`` cover task 172 s of wall time)
      - ``make -j2 formal``
@@ -1388,21 +1393,25 @@ on the nine tests: the same per-file table, the same missed lines and branch
 arms and the same counts of the checkers' cover properties. The mutants above
 were killed or proved equivalent as before.
 
-From these figures the whole run takes about 148 CPU minutes. The top-level
+From these figures the whole run takes about 162 CPU minutes. The top-level
 tests were scaled from the 14 measured in the simulator by the length of each
 case. The coverage run of a top-level test was taken as 0.9 times its test in
-the simulator (0.85 over six measured cases), a unit test with its coverage
-run and model build as 45 CPU seconds (the measured ones took 18 to 149), and
-each mutant without a figure as 6 CPU seconds, the test of a killed mutant
-and the lint of its copy. Spread over 8 cores this is about 19 minutes, which
-is the estimated wall time of ``.ci/run`` on 8 cores. The same figures give
-about 172 CPU minutes for the flow before these changes, which ran its phases
-one after another and took 40 minutes.
+the simulator (0.85 over six measured cases), except for the measured
+``top-detect-small-enables``, a unit test with its coverage run and model
+build as 45 CPU seconds (the measured ones took 18 to 149), and each mutant
+without a figure as 6 CPU seconds, the test of a killed mutant and the lint
+of its copy. Spread over 8 cores this is about 20 minutes. The same figures
+give about 186 CPU minutes for the flow before these changes, which ran its
+phases one after another and took 40 minutes.
 
-The longest single job is the equivalence proof of M33, seven proofs one
-after another (17 minutes of wall time on the loaded machine). It starts at
-once, so it ends within the estimate, but no number of cores makes the run
-shorter than this job. On 2 cores the whole run would take about 74 minutes.
+Two jobs run longer than the rest and set a lower bound that no number of
+cores removes. ``top-detect-small-enables`` with its coverage run took 21
+minutes of wall time, because Verilator needs 18 minutes for its 31 million
+cycles where the simulator needs about 3. The equivalence proof of M33 runs
+seven proofs one after another (17 minutes). Both start at once, since the
+times table puts them first. The estimated wall time of ``.ci/run`` on 8
+cores is therefore about 22 minutes. On 2 cores the whole run would take
+about 81 minutes.
 
 The wall time of a complete ``.ci/run`` on 8 cores has not been measured
 yet. ``.ci/run`` prints it at the end (``== all phases took``).
