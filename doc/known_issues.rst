@@ -189,3 +189,13 @@ other kind is not excused.
        but the two slots leave their own walkers for 43 and 24 hops, in
        stretches of 7 to 13 hops around the crossing and one of 16 hops
        (hops 640 to 655) well after it.
+   * - Time of ``.ci/run``
+     - Unmeasured target
+     - A complete ``.ci/run`` has not been timed since its phases run in one
+       make call. From measured CPU times it is estimated at 22 minutes on 8
+       cores, within the half hour that CI is meant to take
+       (``doc/verification.rst``). On 2 cores the same work would take about
+       81 minutes. Two jobs take 17 to 21 minutes on any number of cores:
+       ``top-detect-small-enables`` with its Verilator coverage run, and the
+       equivalence proof of mutant M33, whose seven proofs run one after
+       another.
