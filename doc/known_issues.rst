@@ -84,16 +84,6 @@ other kind is not excused.
        the line of sight and falling mostly across it. A fall at 6.3 m
        (``tune-large-fall-beside-walker-02``) never passed 14 bins and was
        missed. No single ``FALL_SWING`` separates the two.
-   * - Start in the cycle in which ``BUSY`` falls
-       (``test-regs-spec-busy-start-small``, ``test-regs-spec-busy-start-large``)
-     - Failing test
-     - A start written while the block is busy must take effect in the first
-       cycle in which ``BUSY`` is low (``doc/interface.rst``, Run control).
-       After a stop in the cycle of a hop end, ``BUSY`` reads high from cycle
-       F - 1 and low from cycle F, as Busy after a stop gives. A ``STATUS``
-       read with its access phase in F returns START_PENDING high and RUNNING
-       low in both builds, and one with its access phase in F + 1 returns
-       RUNNING high, so the RTL starts the run one cycle late.
    * - Drops under random backpressure
      - Weakness
      - The model keeps or drops every record and column from its entry cycle

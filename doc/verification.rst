@@ -1346,8 +1346,7 @@ testbench takes ``K_CLUT`` (38 small, 45 large) from the specification.
    * - ``busy-start``
      - After a stop in the cycle of a hop end and a start written two cycles
        later, a ``STATUS`` read with its access phase in F - 1 returns
-       START_PENDING and one in F returns RUNNING. Fails in both builds
-       (``doc/known_issues.rst``)
+       START_PENDING and one in F returns RUNNING
 
 ``make test-regs-header`` runs ``dv/unit/regs/check_header.py``, which reads
 the tables of ``doc/interface.rst`` (builds, registers, error bits, record and

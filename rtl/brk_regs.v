@@ -180,7 +180,8 @@ module brk_regs #(
   reg                    slverr_reg;
   reg                    enable_reg;
   reg                    run_reg;
-  reg                    start_reg;
+  reg                    status_read_reg;
+  reg                    ctrl_write_reg;
   reg  [CHIRP_CFG_W-1:0] shadow_cc_reg;
   reg  [  HOP_CFG_W-1:0] shadow_hc_reg;
   reg  [CHIRP_CFG_W-1:0] shadow_cc_next;
@@ -200,9 +201,13 @@ module brk_regs #(
   reg                    mapped;
   wire [           31:0] wdata;
   wire [    NUM_ERR-1:0] strb_mask;
+  wire                   ctrl_write;
   wire                   stop;
   wire                   start;
-  wire                   running_next;
+  wire                   running;
+  wire                   start_pending;
+  wire                   enable_next;
+  wire                   track_shadow;
   wire [    NUM_IRQ-1:0] irq_set;
   wire [    NUM_IRQ-1:0] irq_clear;
   wire [    NUM_ERR-1:0] err_clear;
@@ -218,7 +223,7 @@ module brk_regs #(
 
   // APB response
   assign s_apb_pready = rst_n;
-  assign s_apb_prdata = rdata_reg;
+  assign s_apb_prdata = status_read_reg ? rdata_reg | {28'd0, start_pending, 2'b00, running} : rdata_reg;
   assign s_apb_pslverr = slverr_reg & s_apb_psel & s_apb_penable & rst_n;
 
   // Per-slot words
@@ -273,14 +278,13 @@ module brk_regs #(
     end
   endgenerate
 
-  // Read data and decode, registered in the setup phase. STATUS shows RUNNING
-  // and START_PENDING as they stand in the access phase, so that a read whose
-  // access phase is the start cycle already returns RUNNING. The timeline
-  // clears its anchor and hop number one cycle after the run stops, so mask
-  // both with RUNNING to keep a read right after the stop from showing them.
-  assign status_value = {
-    28'd0, enable_reg & ~running_next, anchored & running_next, pipeline_busy, running_next
-  };
+  // Read data and decode, registered in the setup phase. RUNNING and
+  // START_PENDING of STATUS are added in the access phase from the run state
+  // of that cycle, so a read whose access phase is the start cycle returns
+  // RUNNING. The timeline clears its anchor and hop number one cycle after
+  // the run stops, so mask both with run to keep a read right after the stop
+  // from showing them.
+  assign status_value = {28'd0, 1'b0, anchored & run_reg, pipeline_busy, 1'b0};
 
   always @* begin
     read_value = 32'd0;
@@ -291,7 +295,7 @@ module brk_regs #(
       W_VERSION: read_value = BRK_VERSION_VALUE;
       W_CTRL: read_value = {31'd0, enable_reg};
       W_STATUS: read_value = status_value;
-      W_HOP: read_value = running_next ? hop_number : 32'd0;
+      W_HOP: read_value = run_reg ? hop_number : 32'd0;
       W_LAST_HOP: read_value = last_hop;
       W_IRQ_STATUS: read_value = {{(32 - NUM_IRQ) {1'b0}}, irq_status_reg};
       W_IRQ_ENABLE: read_value = {{(32 - NUM_IRQ) {1'b0}}, irq_enable_reg};
@@ -367,37 +371,46 @@ module brk_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdata_reg  <= 32'd0;
-      slverr_reg <= 1'b0;
+      rdata_reg       <= 32'd0;
+      slverr_reg      <= 1'b0;
+      status_read_reg <= 1'b0;
+      ctrl_write_reg  <= 1'b0;
     end else begin
-      rdata_reg  <= setup & ~s_apb_pwrite ? read_value : 32'd0;
-      slverr_reg <= setup & ~mapped;
+      rdata_reg       <= setup & ~s_apb_pwrite ? read_value : 32'd0;
+      slverr_reg      <= setup & ~mapped;
+      status_read_reg <= setup & ~s_apb_pwrite & (word == W_STATUS);
+      ctrl_write_reg  <= setup & s_apb_pwrite & (word == W_CTRL);
     end
   end
 
-  // Run control. The start is decided in the first cycle with the request
-  // present and the pipeline idle, and takes effect in the next cycle, the
-  // start cycle. A write of 0 to ENABLE in the start cycle still cancels it,
-  // so run_start is gated by the write.
-  assign stop = write && word == W_CTRL && s_apb_pstrb[0] && !s_apb_pwdata[0];
-  assign start = enable_reg & ~run_reg & ~start_reg & ~pipeline_busy & ~stop;
-  assign running_next = run_reg | start_reg | start;
+  // Run control. The run starts in the first cycle with the request present
+  // and pipeline_busy low, so the start cannot be registered ahead of it. A
+  // write of 0 to ENABLE in that cycle cancels the start. The CTRL decode is
+  // registered in the setup phase, where APB already holds the address and
+  // direction of the access, to keep it off the run_start path.
+  assign ctrl_write = ctrl_write_reg & s_apb_psel & s_apb_penable;
+  assign stop = ctrl_write & s_apb_pstrb[0] & ~s_apb_pwdata[0];
+  assign start = enable_reg & ~run_reg & ~pipeline_busy & ~stop;
+  assign enable_next = (ctrl_write & s_apb_pstrb[0]) ? s_apb_pwdata[0] : enable_reg;
+
+  // Run state of a STATUS access phase. That access is a read, so it cannot
+  // cancel the start, and leaving the write out keeps pwdata off prdata.
+  assign running = run_reg | enable_reg & ~pipeline_busy;
+  assign start_pending = enable_reg & ~running;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg <= 1'b0;
       run_reg    <= 1'b0;
-      start_reg  <= 1'b0;
     end else begin
-      if (write && word == W_CTRL) enable_reg <= wdata[0];
+      enable_reg <= enable_next;
       if (stop) run_reg <= 1'b0;
-      else if (run_start) run_reg <= 1'b1;
-      start_reg <= start;
+      else if (start) run_reg <= 1'b1;
     end
   end
 
   assign run       = run_reg;
-  assign run_start = start_reg & ~stop;
+  assign run_start = start;
 
   // Shadow set
   always @* begin
@@ -473,15 +486,19 @@ module brk_regs #(
   end
 
   // Active set. A hop load takes the shadow as it stood before this cycle's
-  // write. The run-start set is loaded when the start is decided, with that
-  // cycle's write, which equals the shadow as it stands in the start cycle, so
-  // the hop-0 set is in place for the units' start. A cancelled start leaves it
-  // loaded, but no run uses it before the next start loads it again.
+  // write. While a start is requested and the run is stopped, the active set
+  // follows the shadow including each cycle's write, so the start cycle finds
+  // the shadow as it stands in that cycle. The start cycle itself keeps it,
+  // because a write there joins the next load. After a stop, ingest reads the
+  // active set only up to the next cycle, before ENABLE can be written again,
+  // so the follow never changes a set that draining work uses.
+  assign track_shadow = enable_next & ~run_reg & ~start;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       active_cc_reg <= CHIRP_RESET;
       active_hc_reg <= HOP_RESET;
-    end else if (start) begin
+    end else if (track_shadow) begin
       active_cc_reg <= shadow_cc_next;
       active_hc_reg <= shadow_hc_next;
     end else if (cfg_load) begin

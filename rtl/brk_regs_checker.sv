@@ -65,9 +65,7 @@ module brk_regs_checker #(
   else $error("run rose without run_start");
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !$past(
-      pipeline_busy
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !pipeline_busy)
   else $error("run started while the pipeline was busy");
 
   // Run status of a read while the run is stopped

@@ -94,6 +94,7 @@ module regs_formal #(
   wire        write = access & pwrite;
   wire [ 3:0] irq_set = {|(err_event & ~(12'd1 << ERR_CLIP)), candidate_event, alarm_event, hop_done_event};
   wire [ 3:0] irq_clear = (write && paddr[11:2] == REG_IRQ_STATUS[11:2]) ? pwdata[3:0] & {4{pstrb[0]}} : 4'd0;
+  wire        stop_write = write && paddr[11:2] == REG_CTRL[11:2] && pstrb[0] && !pwdata[0];
   wire [11:0] err_clear = (write && paddr[11:2] == REG_ERR_STATUS[11:2]) ?
       pwdata[11:0] & {{4{pstrb[1]}}, {8{pstrb[0]}}} : 12'd0;
 
@@ -108,11 +109,13 @@ module regs_formal #(
   reg  [         11:0] past_addr_reg;
   reg                  past_pwrite_reg;
   reg                  past_load_reg;
-  reg                  past_start_reg;
+  reg                  past_track_reg;
   reg  [         43:0] past_chirp_reg;
   reg  [HOP_CFG_W-1:0] past_hop_reg;
   reg  [         43:0] past_shadow_cc_reg;
   reg  [HOP_CFG_W-1:0] past_shadow_hc_reg;
+  reg  [         43:0] past_shadow_cc_next;
+  reg  [HOP_CFG_W-1:0] past_shadow_hc_next;
   reg  [          3:0] past_irq_set_reg;
   reg  [          3:0] past_irq_clear_reg;
   reg  [          3:0] past_irq_status_reg;
@@ -127,11 +130,13 @@ module regs_formal #(
     past_addr_reg       <= paddr;
     past_pwrite_reg     <= pwrite;
     past_load_reg       <= cfg_load;
-    past_start_reg      <= u_regs.start;
+    past_track_reg      <= u_regs.track_shadow;
     past_chirp_reg      <= chirp_cfg;
     past_hop_reg        <= hop_cfg;
     past_shadow_cc_reg  <= u_regs.shadow_cc_reg;
     past_shadow_hc_reg  <= u_regs.shadow_hc_reg;
+    past_shadow_cc_next <= u_regs.shadow_cc_next;
+    past_shadow_hc_next <= u_regs.shadow_hc_next;
     past_irq_set_reg    <= irq_set;
     past_irq_clear_reg  <= irq_clear;
     past_irq_status_reg <= u_regs.irq_status_reg;
@@ -159,6 +164,17 @@ module regs_formal #(
       if (rst_n && access && !pwrite && paddr[11:2] == REG_STATUS[11:2]) a_anchored_running : assert (!prdata[2] || prdata[0]);
       if (rst_n && access && !pwrite && paddr[11:2] == REG_HOP[11:2] && !run && !run_start) a_hop_stopped : assert (prdata == 32'd0);
 
+      // Start in the first cycle with ENABLE set and the pipeline idle, unless cancelled there
+      if (rst_n && u_regs.enable_reg && !run && !pipeline_busy && !stop_write) a_start_due : assert (run_start);
+      if (rst_n && run_start) begin
+        a_start_idle : assert (u_regs.enable_reg && !run && !pipeline_busy && !stop_write);
+        a_start_set : assert (chirp_cfg == u_regs.shadow_cc_reg && hop_cfg == u_regs.shadow_hc_reg);
+      end
+      if (rst_n && access && !pwrite && paddr[11:2] == REG_STATUS[11:2]) begin
+        a_status_running : assert (prdata[0] == (run || run_start));
+        a_status_pending : assert (prdata[3] == (u_regs.enable_reg && !run && !run_start));
+      end
+
       if (rst_n && past_run_reg) begin
         a_irq_set_wins : assert ((u_regs.irq_status_reg & past_irq_set_reg) == past_irq_set_reg);
         a_irq_step : assert (u_regs.irq_status_reg ==
@@ -171,8 +187,8 @@ module regs_formal #(
           a_count_step : assert (u_regs.g_count[0].count_reg ==
                                  past_count0_reg + (past_count0_reg != 16'hFFFF));
         end
-        if (past_start_reg) begin
-          a_start_load : assert (chirp_cfg == u_regs.shadow_cc_reg && hop_cfg == u_regs.shadow_hc_reg);
+        if (past_track_reg) begin
+          a_track_shadow : assert (chirp_cfg == past_shadow_cc_next && hop_cfg == past_shadow_hc_next);
         end else if (past_load_reg) begin
           a_load_shadow : assert (chirp_cfg == past_shadow_cc_reg && hop_cfg == past_shadow_hc_reg);
         end else begin

@@ -336,8 +336,11 @@ module tb_regs #(
     step(4);
     if (dut.run) fail("run started after a cancel");
 
-    // A SLOT_CFG write in the run-start cycle joins the next load
+    // A SLOT_CFG write in the run-start cycle joins the next load. Hold the
+    // start with pipeline_busy until that write's access phase, because an
+    // idle start takes effect before the next access phase.
     $display("shadow and active sets at the run start");
+    force dut.pipeline_busy = 1'b1;
     write_reg(REG_CTRL, 1);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -347,6 +350,8 @@ module tb_regs #(
     pstrb   <= 4'hF;
     step();
     penable <= 1'b1;
+    #0.1;
+    release dut.pipeline_busy;
     #0.1;
     if (!dut.run_start) fail("run_start not in the cycle expected by the test");
     step();
