@@ -499,3 +499,20 @@ fixed at its cause, and the test that found it now passes.
        channel-vector ownership checker counts the sample as read at that
        issue. T_CV is unchanged.
      - ``test-top-large-stress-strobes``, ``test-model-timeline``
+   * - V-12
+     - A start written two cycles after a stop in the cycle of hop 0's last
+       sample set: ``BUSY`` read low from cycle F, as Busy after a stop
+       gives, but a ``STATUS`` read with its access phase in F returned
+       START_PENDING with RUNNING low, and the run started in F + 1. The
+       start was decided in the first cycle with ``pipeline_busy`` low and
+       took effect one cycle later, so an idle start also came one cycle
+       after the specification's.
+     - The run starts in the first cycle with ``CTRL.ENABLE`` set and
+       ``pipeline_busy`` low, and a write of 0 there still cancels it. The
+       selection of ``CTRL`` for a write is registered in the setup phase to
+       keep the address compare off ``run_start``. RUNNING and START_PENDING
+       are formed in the access phase of the read, and the active set follows
+       the shadow while a start waits, so the run-start set is in place in
+       the start cycle. The specification was not changed.
+     - ``test-regs-spec-busy-start-small``,
+       ``test-regs-spec-busy-start-large``, ``test-regs``, ``formal-regs``

@@ -50,7 +50,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
    * - ``regs``, tasks ``small`` and ``large``
      - ``brk_regs``, both builds
      - 3
-     - 1 s and 2 s
+     - 10 s and 33 s
    * - ``stream``, tasks ``beats256`` and ``beats512``
      - ``brk_feat_stream``, DEPTH_BEATS 256 and 512 (512 is the small build),
        RAM read data cut
@@ -84,7 +84,9 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - 110
      - 45 s to 66 s
 
-The whole set takes one to five minutes.
+The ``regs`` row was measured again with ``make formal-regs`` after the run
+start moved to the cycle in which ``pipeline_busy`` falls, with a synthesis
+run on the same machine. The whole set takes one to five minutes.
 
 Properties
 ----------
@@ -119,12 +121,17 @@ Properties
        written from the register table, not from the RTL decode.
        ``IRQ_STATUS`` and ``ERR_STATUS`` step as old AND NOT clear OR set, so
        a hardware set wins over a W1C clear in the same cycle, and
-       ``ERR_COUNT[0]`` restarts at 1 when an error meets its clear. The active
-       sets change only in a load cycle, where they take the shadow sets as
-       they stood before that cycle's write, or when a start is decided,
-       where they take the shadow sets as they stand in the start cycle.
-       A ``STATUS`` read never returns ANCHORED without RUNNING, and a
-       ``HOP`` read returns zero while the run is stopped.
+       ``ERR_COUNT[0]`` restarts at 1 when an error meets its clear. The run
+       starts in every cycle with ``CTRL.ENABLE`` set, the run stopped,
+       ``pipeline_busy`` low and no write of 0 to ``CTRL.ENABLE``, and in no
+       other cycle, and the active sets equal the shadow sets there. The
+       active sets change only in a load cycle, where they take the shadow
+       sets as they stood before that cycle's write, or while a start is
+       requested and the run is stopped outside the start cycle, where they
+       take the shadow sets including that cycle's write. A ``STATUS`` read
+       returns RUNNING and START_PENDING of its access phase, never returns
+       ANCHORED without RUNNING, and a ``HOP`` read returns zero while the
+       run is stopped.
    * - ``stream``
      - The FIFO holds whole columns plus the column being written, counted in
        beats, and the output beat counter stays aligned with them, so

@@ -30,19 +30,28 @@ of ``brk_regs``, so a tuned value changes one line. The C header's
 Run control
 -----------
 
-The start is decided in a cycle with ``CTRL.ENABLE`` set, no run, no write
-of 0 to ``CTRL.ENABLE`` completing and ``pipeline_busy`` low. It takes effect
-in the next cycle, the start cycle, in which ``run_start`` pulses and every
-unit starts. ``run`` rises in the cycle after the start cycle. A write of 0
-to ``CTRL.ENABLE`` whose access phase is the start cycle gates ``run_start``
-off, so the start is cancelled and nothing in the block starts. Writing 0
-clears ``run`` in the cycle after the access phase.
+The run starts in the first cycle with ``CTRL.ENABLE`` set, no run,
+``pipeline_busy`` low and no write of 0 to ``CTRL.ENABLE`` completing. That
+cycle is the start cycle, in which ``run_start`` pulses and every unit starts.
+``run`` rises in the cycle after the start cycle. A write of 1 with its access
+phase in cycle w therefore starts an idle block in w + 1, and a start that
+waits for ``BUSY`` starts in the cycle in which ``pipeline_busy`` falls.
+Nothing predicts that fall, so ``run_start`` is formed from ``pipeline_busy``
+and the APB write of the same cycle rather than from a register. To keep the
+address compare off that path, the selection of ``CTRL`` for a write is
+registered in the setup phase, which relies on APB holding the address and
+direction into the access phase. A write of 0 to ``CTRL.ENABLE`` whose access
+phase is the start cycle gates ``run_start`` off, so the start is cancelled
+and nothing in the block starts. Writing 0 clears ``run`` in the cycle after
+the access phase.
 
-A ``STATUS`` read returns RUNNING and START_PENDING as they stand in its
-access phase and BUSY as ``pipeline_busy`` stood in its setup cycle. A read
-whose access phase is the start cycle therefore returns RUNNING, and no read
-returns START_PENDING without BUSY. The next read, with its setup phase in the
-cycle after the start cycle, already sees the rebuilt track table.
+A ``STATUS`` read returns BUSY as ``pipeline_busy`` stood in its setup cycle.
+RUNNING and START_PENDING are added to the registered read data in the access
+phase, from ``run``, ``CTRL.ENABLE`` and ``pipeline_busy`` of that cycle, so
+these two bits of ``s_apb_prdata`` come from logic rather than a register. A
+read whose access phase is the start cycle therefore returns RUNNING, and no
+read returns START_PENDING without BUSY. The next read, with its setup phase in
+the cycle after the start cycle, already sees the rebuilt track table.
 
 Shadow and active sets
 ----------------------
@@ -52,11 +61,16 @@ fields) and ``hop_cfg`` (``HC_*`` and ``SC_*`` fields), and the active set is
 a second copy of the same registers. The active set loads at the end of every
 cycle in which ``cfg_load`` is high, from the shadow as it stood before a
 write completing in that cycle. A unit that samples ``chirp_cfg`` or
-``hop_cfg`` in the load cycle therefore sees the set in force before the
-load, and the new set is visible from the next cycle. The run-start set is
-loaded one cycle earlier, when the start is decided, from the shadow
-including that cycle's write. It therefore equals the shadow as it stands in
-the start cycle and is in place for the units that capture it there.
+``hop_cfg`` in the load cycle therefore sees the set in force before the load,
+and the new set is visible from the next cycle. While a start is requested and
+the run is stopped, the active set loads in every cycle from the shadow
+including that cycle's write, so in the start cycle it equals the shadow as it
+stands there and is in place for the units that capture it. The start cycle
+itself does not load, so a write completing there joins the next load. After a
+stop only ``brk_ingest`` reads the active set, and only up to the cycle after
+the stop, and ``CTRL.ENABLE`` cannot be written again before the cycle after
+that, so the loads while a start waits never change a set that the draining
+work uses.
 
 Interrupt and errors
 --------------------

@@ -71,12 +71,50 @@ Worst paths
 The worst paths start at the port budgets. A write of 0 to ``CTRL.ENABLE``
 in the start cycle cancels the run start, so the address and write decode of
 ``brk_regs`` gates ``run_start`` in the same cycle, and ``run_start`` loads
-the start state of every unit. The worst endpoint of both builds is the
-timeline age of ``brk_ingest`` on that path (+89 ps in the small build, +252
-ps in the large one). In the large build the hop-end capture from
-``adc_tx_index`` into the per-hop settings of ``brk_track`` follows at +252
-ps. The decode could move into the APB setup phase, where the address is
-already stable, if the margin is needed.
+the start state of every unit. In the runs of the Results table, the worst
+endpoint of both builds was the timeline age of ``brk_ingest`` on that path
+(+89 ps in the small build, +252 ps in the large one), and in the large build
+the hop-end capture from ``adc_tx_index`` into the per-hop settings of
+``brk_track`` followed at +252 ps.
+
+A start that waits for ``BUSY`` takes effect in the cycle in which
+``pipeline_busy`` falls, so the OR of the units' busy flags reaches
+``run_start`` in that cycle as well, next to the write of 0 that can cancel
+it. It also reaches the RUNNING and START_PENDING bits of ``s_apb_prdata``
+and the load enable of the active set. The selection of ``CTRL`` for a write
+is registered in the setup phase, which takes the address compare off
+``run_start``. The Results table was measured before this change. Both builds
+were synthesized again from the tree just before it and with it, as below.
+With the change, the worst endpoint of the small build is the active set of
+``brk_regs``, reached from the APB address through the shadow write, and that
+of the large build is the phase of ``brk_track``, reached from ``s_apb_psel``
+through ``run_start``. ``make synth-unit UNIT=brk_regs BUILD=small`` gives
+``run_start`` as the worst endpoint of the unit at +705 ps, with the port
+budgets standing in for the units on ``pipeline_busy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small, before
+     - Small, with it
+     - Large, before
+     - Large, with it
+   * - Shortest period by the layout estimate
+     - 991 ps
+     - 970 ps
+     - 1,089 ps
+     - 1,065 ps
+   * - Worst setup slack at 1,666 ps
+     - +316 ps
+     - +364 ps
+     - +91 ps
+     - +166 ps
+   * - Measured by
+     - ``make synth-small``
+     - ``make synth-small``
+     - ``make synth-large``
+     - ``make synth-large``
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
