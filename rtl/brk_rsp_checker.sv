@@ -58,6 +58,7 @@ module brk_rsp_checker #(
   logic [        3:0] admit_samples[NUM_TX] [ADMIT_DEPTH];
   logic [        2:0] admit_count  [NUM_TX];
   logic [        1:0] admit_head   [NUM_TX];
+  logic [ADMIT_DEPTH-1:0] admit_unread [NUM_TX];
   logic [WRITE_W-1:0] write_count  [NUM_TX];
   logic [ NUM_TX-1:0] held;
   logic [  HOP_W-1:0] held_hop     [NUM_TX];
@@ -83,6 +84,23 @@ module brk_rsp_checker #(
     for (group = 0; group < NUM_TX; group = group + 1) begin : g_group
       wire group_write = cv_wr_en && group_of(cv_wr_addr) == group;
 
+      // Mark a TX0 chirp unread once a TX1 gap of its sample is issued. The gap
+      // usually comes before the chirp's first write, so it is matched against
+      // the admissions still waiting for their writes as well as the held one.
+      logic [ADMIT_DEPTH-1:0] gap_marks;
+      wire                    head_unread;
+
+      always_comb begin
+        for (int slot = 0; slot < ADMIT_DEPTH; slot++) begin
+          gap_marks[slot] = tx1_gap && group == 0 &&
+              {1'b0, 2'(slot - int'(admit_head[group]))} < admit_count[group] &&
+              admit_hops[group][slot] == desc_data[DESC_HOP_LSB+:HOP_W] &&
+              admit_samples[group][slot] == desc_data[DESC_SAMPLE_LSB+:4];
+        end
+      end
+
+      assign head_unread = admit_unread[group][admit_head[group]] || gap_marks[admit_head[group]];
+
       assign admit_here[group] = admit && int'(admit_tx) == group;
       assign write_new[group] = group_write && write_count[group] == '0;
       assign bf_done[group] = bf_sample_end && held[group] && held_hop[group] == bf_hop &&
@@ -94,16 +112,19 @@ module brk_rsp_checker #(
       // Pair each chirp's first write with the oldest admission still unwritten
       always_ff @(posedge clk) begin
         if (!rst_n || run_start) begin
-          admit_count[group] <= '0;
-          admit_head[group]  <= '0;
-          write_count[group] <= '0;
-          held[group]        <= 1'b0;
-          bf_owed[group]     <= 1'b0;
-          trk_owed[group]    <= 1'b0;
+          admit_count[group]  <= '0;
+          admit_head[group]   <= '0;
+          admit_unread[group] <= '0;
+          write_count[group]  <= '0;
+          held[group]         <= 1'b0;
+          bf_owed[group]      <= 1'b0;
+          trk_owed[group]     <= 1'b0;
         end else begin
+          admit_unread[group] <= admit_unread[group] | gap_marks;
           if (admit_here[group]) begin
             admit_hops[group][admit_head[group]+admit_count[group][1:0]]    <= admit_hop;
             admit_samples[group][admit_head[group]+admit_count[group][1:0]] <= admit_sample;
+            admit_unread[group][admit_head[group]+admit_count[group][1:0]]  <= 1'b0;
           end
           admit_count[group] <= admit_count[group] + 3'(admit_here[group]) -
               3'(write_new[group] && admit_count[group] != '0);
@@ -119,7 +140,7 @@ module brk_rsp_checker #(
             held[group]        <= 1'b1;
             held_hop[group]    <= admit_hops[group][admit_head[group]];
             held_sample[group] <= admit_samples[group][admit_head[group]];
-            bf_owed[group]     <= 1'b1;
+            bf_owed[group]     <= !head_unread;
           end else if (bf_done[group] || gap_done[group]) begin
             bf_owed[group] <= 1'b0;
           end
