@@ -618,14 +618,25 @@ module tb_rsp #(
   longint      hp_hop = 0;
   int          hp_complete = 0;
   longint      hp_snapshot_at = -1;
+  longint      hp_snapshot_hop = 0;
+  bit          hp_score_pending = 1'b0;
   logic [55:0] hp_snapshot[NUM_BINS];
 
-  task automatic emit_hop_power();
+  task automatic score_hop_power();
     string line;
+    line = $sformatf("%0d", hp_snapshot_hop);
+    for (int r = 0; r < NUM_BINS; r++) line = {line, $sformatf(" %014h", hp_snapshot[r])};
+    score("hop power", exp_hp, line, fd_hp);
+    hp_score_pending = 1'b0;
+  endtask
+
+  // Close the open hop. Its power is scored from the snapshot taken after its
+  // last complete chirp, so a hop closed before that snapshot waits for it.
+  // The next hop's first slot can arrive one cycle after that chirp.
+  task automatic emit_hop_power(longint cycle);
     if (hp_open && hp_complete > 0) begin
-      line = $sformatf("%0d", hp_hop);
-      for (int r = 0; r < NUM_BINS; r++) line = {line, $sformatf(" %014h", hp_snapshot[r])};
-      score("hop power", exp_hp, line, fd_hp);
+      if (hp_snapshot_at >= cycle) hp_score_pending = 1'b1;
+      else score_hop_power();
     end
     hp_open = 1'b0;
     hp_complete = 0;
@@ -662,7 +673,7 @@ module tb_rsp #(
     // Hop power of the previous hop is final once a new hop shows up. A run
     // restarted after a stop can repeat the hop number, so a first ramp also
     // closes it.
-    if (hp_open && (hop != hp_hop || first)) emit_hop_power();
+    if (hp_open && (hop != hp_hop || first)) emit_hop_power(cycle);
     if (!hp_open) begin
       hp_open = 1'b1;
       hp_hop = hop;
@@ -678,6 +689,7 @@ module tb_rsp #(
     end else begin
       hp_complete++;
       hp_snapshot_at = cycle + HP_SETTLE;
+      hp_snapshot_hop = hop;
       line = "";
       if (cv_last_cycle != cycle - 1) begin
         $display("ERROR: chirp_done of hop %0d sample %0d at cycle %0d, last obs_cv write at %0d",
@@ -741,7 +753,8 @@ module tb_rsp #(
       if (tb_rsp.dut.u_clutter.u_checker.obs_hp_valid)
         hp_value[tb_rsp.dut.u_clutter.u_checker.obs_hp_bank][tb_rsp.dut.u_clutter.u_checker.obs_hp_addr] = tb_rsp.dut.u_clutter.u_checker.obs_hp_data;
       if (hp_snapshot_at == cycle) begin
-        for (int r = 0; r < NUM_BINS; r++) hp_snapshot[r] = hp_value[hp_hop % 2][r];
+        for (int r = 0; r < NUM_BINS; r++) hp_snapshot[r] = hp_value[hp_snapshot_hop % 2][r];
+        if (hp_score_pending) score_hop_power();
       end
     end
   end
@@ -1015,7 +1028,8 @@ module tb_rsp #(
 
   // Flush the hop power of the last hop before the summary
   always @(posedge clk) begin
-    if (edge_count - origin == stimulus_end + 2 * L_DEC && hp_open) emit_hop_power();
+    if (edge_count - origin == stimulus_end + 2 * L_DEC && hp_open)
+      emit_hop_power(edge_count - origin);
   end
 
 endmodule
