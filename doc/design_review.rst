@@ -339,8 +339,7 @@ with the fix made since, and the cases that were worked without a fault.
        ``test-top-large-stress-strobes`` has a TX1 ramp cut short after a
        live TX0 ramp. ``test-top-large-cv-overrun-cut`` drives a TX0
        OVERRUN and a TX1 ramp cut short in one sample, seven times between
-       live samples. It fails on two other findings and is listed in
-       ``doc/known_issues.rst``
+       live samples, and every assertion held in its run at seed 1
    * - R4-10
      - Hop power, no fault in the schedule. Worked: a read and a write in
        one cycle (gaps of 1 and 3 cycles), gaps of 5 and 9 cycles, a hop
@@ -554,3 +553,24 @@ fixed at its cause, and the test that found it now passes.
        channel-vector ownership checker counts the sample as read at that
        issue. T_CV is unchanged.
      - ``test-top-large-stress-strobes``, ``test-model-timeline``
+   * - V-12
+     - Large build at spacings of 1,100 and 1,150 cycles, with the TX0 chirp
+       complete and the TX1 ramp an OVERRUN gap in hop 2 sample 5 and hop 4
+       sample 8. The gap was issued one cycle after the TX0 admission and
+       1,067 cycles before that chirp's first channel-vector write, and it
+       freed the TX0 group as specified. The next TX0 chirp, admitted at the
+       read-out limit, wrote the group during the beamformer's pass over the
+       gap sample, which read no channel vectors, and the checker's
+       ``a_cv_write_after_reads`` fired. The checker matched a TX1 gap only
+       against the sample already written into the group. In the same run
+       the hop power of hop 4 differed, because hop 5 began with a gap one
+       cycle after hop 4's last complete chirp and the testbench scored the
+       hop at that descriptor, from a snapshot taken after the chirp before.
+     - Neither was a fault of the RTL. The checker also matches a TX1 gap
+       against the TX0 admissions still waiting for their first write, and
+       a chirp so marked owes the beamformer no read. The testbench scores a
+       hop's power only after the snapshot that follows the hop's last
+       complete chirp. A copy of the RTL whose early release skipped the
+       owner check still made the assertion fire in the same test, at hop 2
+       sample 12.
+     - ``test-top-large-cv-overrun-cut``

@@ -33,28 +33,11 @@ other kind is not excused.
        cycles. Only at hop 2 sample 13 (1,109 cycles) would a release
        without the owner check have put that chirp's first writes inside
        the beamformer's pass. At the other six samples it would show only
-       as an admission that differs from the model. That test fails for
-       other reasons (see its own row).
-   * - Channel vectors of a gap sample and a late hop power
-       (``test-top-large-cv-overrun-cut``)
-     - Failing test
-     - Every record, column, ring sample, channel vector and chirp
-       admission matched the model, and the model's chirps pass the case's
-       own check, but the run at seed 1 fails twice. First, the bound
-       checker's ``a_cv_write_after_reads`` fails at hop 2 sample 5 and hop
-       4 sample 8. In both samples the TX0 chirp is complete and the TX1
-       ramp is an OVERRUN gap. The specification frees the TX0 group when
-       that gap is issued, and the TX0 chirp of the next sample then writes
-       it during the beamformer's pass over the gap sample, whose channel
-       vectors no unit reads. The checker seems to count that pass as a
-       read. Its body was not read. Second, the hop power of hop 4 differs.
-       Hop 5 starts with an OVERRUN gap whose descriptor comes one cycle
-       after the last complete chirp of hop 4, and the testbench scores the
-       hop power on that descriptor from the snapshot taken 64 cycles after
-       the chirp before. Recomputed from the model's channel vectors, the
-       seen sums lack the last chirp in 229 bins and hold one lane pair of
-       it in bins 0 to 26. Neither is shown to be a fault of the RTL, and
-       the checker and the testbench must be settled before it can be.
+       as an admission that differs from the model. A copy of the RTL whose
+       early release skipped the owner check was run once on that case at
+       seed 1. This assertion and ``a_cv_write_after_reads`` of the top-level
+       checker both fired at the write into the TX0 group of hop 2 sample
+       12, the live sample before the gap at sample 13.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - The envelopes are found on exact sums of the column bins, so they

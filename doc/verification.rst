@@ -619,8 +619,7 @@ simulation.
        ramp sends 300 sample sets and is cut short by the next strobe, which
        comes 37 cycles early. Each such sample lies between live samples,
        so the TX0 chirp of the sample after it must wait for the release of
-       the live sample before it. Listed as a failing test in
-       ``doc/known_issues.rst``.
+       the live sample before it.
      - On the model's chirps: the OVERRUN and CUT_SHORT gaps of each
        sample, two complete chirps on either side, and the next TX0 chirp
        admitted no earlier than the earliest release of the sample before
