@@ -154,14 +154,6 @@ other kind is not excused.
        shows it. A second pick for shadowed slots among the detections left
        over was tried in the model and made the small-build full-length
        crossing swap its two tracks, so it is not in the specification.
-   * - ``test-top-trk-small-shadow`` and ``test-top-large-trk-shadow``
-     - Failing test
-     - A weaker reflector that passes through a stronger one's range bin at
-       the same angle is not tracked again after it leaves. Its slot stays
-       on the stronger reflector's detection, shadowed on every run, and
-       never dies, and no other tracked slot is free (the weakness above).
-       Both tests match the model on every output and fail only their case
-       check.
    * - Angle resolution of the small build
      - Weakness
      - The four-channel angle step cannot separate two occupants about 1.4

@@ -95,13 +95,17 @@ Case checks
 
 ``dv/model/checks/review.py`` holds the records that the testbench streamed
 (``act_records.txt``) to checks listed in the scenario file. Besides the
-field checks of the review cases, it has a crossing check and a
-minimum-range check (``dv/model/checks/tracks.py``). The crossing check
-places the plant's bodies at the time each hop's table is formed and needs
-one live tracked slot generation on each body at every hop of a window, on
-two different slots. The minimum-range check needs every live tracked slot
+field checks of the review cases, it has a crossing check, a minimum-range
+check and a shadowed-slot check (``dv/model/checks/tracks.py``). The crossing
+check places the plant's bodies at the time each hop's table is formed and
+needs one live tracked slot generation on each body at every hop of a window,
+on two different slots. The minimum-range check needs every live tracked slot
 centred at ``MIN_RANGE`` or above, and it reruns CFAR on the streamed hop
-power without ``MIN_RANGE`` to show that the case has a peak below it.
+power without ``MIN_RANGE`` to show that the case has a peak below it. The
+shadowed-slot check finds in the plant's geometry the hop at which a weaker
+occupant has passed through a stronger one and left it, and needs a live
+tracked slot on the weaker occupant within a set number of hops after that
+and to the end of the run.
 
 Self-tests
 ----------
@@ -145,7 +149,10 @@ Self-tests
        ``PEAK``, first and second angles with wrapped neighbours, two
        detections from one range bin, birth, gated births, births refused
        near the run's earlier claims, following, holding, a held slot's
-       pick inside its span, shadowing and death
+       pick inside its span, shadowing, the death of a slot after 8 DEATH
+       shadowed runs (a coasting run keeps the count, a held run adds
+       nothing, an assigned run clears it, a lower DEATH acts at once) and
+       death after DEATH misses
    * - ``stalls``
      - Drops under sink stall windows worked by hand: a record FIFO filled
        exactly, a FIFO drained after a window, a column FIFO that keeps

@@ -463,14 +463,19 @@ its torso (head to pelvis) and a reflector of the scene by its one point.
        reflector of reflectivity 1 approaching at 4 m/s, both in angle bin 0.
        The weaker reflector is tracked from hop 3, meets the stronger one at
        hop 38 and leaves it at hop 84, so the check needs it tracked again
-       by hop 116.
+       by hop 116. Its slot stops at range start 67 at hop 31, is shadowed on
+       every later run and is free at hop 95 after 64 shadowed runs. It is
+       then born again on the weaker reflector and follows it from hop 97.
    * - ``top-large-trk-shadow``
      - 124
      - The same in the large build, with slots 2 to 7 manual, so that only
-       two slots are tracked as in the small build.
+       two slots are tracked as in the small build. Slot 1 stops, is freed
+       and follows the weaker reflector again at the same hops.
 
 The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
-build) each when run three at a time on the shared machine.
+build) each when run three at a time on the shared machine. The shadowed-slot
+cases took 125 s (small build) and 406 s (large build), run alone and beside
+one other job.
 ``top-large-trk-cross-unequal`` fails its crossing check and is listed in the
 known issues: while the walkers share a range peak, the weaker walker has no
 detection of its own for four tracker runs and its slot dies.
