@@ -476,9 +476,9 @@ The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
 build) each when run three at a time on the shared machine. The shadowed-slot
 cases took 125 s (small build) and 406 s (large build), run alone and beside
 one other job.
-``top-large-trk-cross-unequal`` fails its crossing check and is listed in the
-known issues: while the walkers share a range peak, the weaker walker has no
-detection of its own for four tracker runs and its slot dies.
+With the bound on shadowed runs, ``top-large-trk-cross-unequal`` passes its
+crossing check, with slot 1 on the outbound walker and slots 0 and 2 on the
+inbound walker at every hop of its window.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -935,19 +935,24 @@ walker and not held. It ends with ``full-length: PASS`` or
 
 Run it with ``make model-full-length`` or, for one case,
 ``python3 dv/model/full_length.py --build small --scenario crossing``. It is
-not part of ``make test`` because it takes far longer than two minutes. The
-crossing took 41 to 151 s (small build) and 144 to 642 s (large build) on
-the shared machine, one build and scenario at a time. With the present
-tracker rules the crossing passes in both builds (large build: 15 births and
-7 deaths in all, none of them of a walker's first track). In the small build
-each slot leaves its own walker for 18 and 14 hops around the crossing (hops
-443 to 470) and returns. With
-the present tracker and column scaling, the small-build forward fall alarmed
-at hop 3,577 (first candidate at hop 407, 142 to 610 s) and the sideways
-fall at hop 3,699 (first candidate at hop 525, 143 to 599 s). In the large
-build the forward fall alarmed at hop 3,573 (first candidate at hop 406,
-452 s) and the sideways fall at hop 3,696 (first candidate at hop 512,
-450 s).
+not part of ``make test`` because it takes far longer than two minutes.
+
+With the bound on shadowed runs the crossing passes in both builds. In the
+small build both walkers keep their first tracks (2 births, no deaths), and
+the outbound walker's slot is off it and not held at 43 hops, between hops
+443 and 480 and from 640 to 655, the inbound walker's at 24 hops between
+hops 457 and 488. In the large
+build there were 11 births and 4 deaths, none of them of a walker's first
+track, and neither first track left its walker. The model before the bound
+gave the same births, deaths and hops in both crossings, so no slot reached
+the bound there. The forward fall alarmed at hop 3,577 in the small build
+(first candidate at hop 407) and at hop 3,573 in the large build (first
+candidate at hop 406). The sideways fall alarmed at hop 3,699 in the small
+build (first candidate at hop 525) and at hop 3,696 in the large
+build (first candidate at hop 512). The runs took 105 and
+456 s for the crossings, 328 and 377 s for the small-build falls and 729
+and 440 s for the large-build falls, one build and scenario at a
+time beside one other job on the shared machine, 2,436 s in all.
 
 Detection figures
 ~~~~~~~~~~~~~~~~~
