@@ -359,9 +359,10 @@ scenario but the shadowed-slot cases sets ``TRACK_EN`` with ``MAX_DET`` 8
 and its own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and
 deaths show in the records as changes of the live flag and the generation.
 The shadowed-slot cases set ``TRACK_EN`` only and leave every other tracker
-register at its reset value. ``DETECT`` stays at its reset value. Because the range window is applied
-after the mean is removed, a strong moving occupant leaves a small, changing
-residue at range bin 0, and the reset ``MIN_RANGE`` of 4 keeps CFAR off it.
+register at its reset value. ``DETECT`` stays at its reset value. Because the
+range window is applied after the mean is removed, a strong moving occupant
+leaves a small, changing residue at range bin 0, and the reset ``MIN_RANGE``
+of 4 keeps CFAR off it.
 
 The cases in the second group below also run case checks on the streamed
 records (``dv/model/checks/review.py``). A crossing check places each body of
@@ -474,11 +475,11 @@ its torso (head to pelvis) and a reflector of the scene by its one point.
 
 The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
 build) each when run three at a time on the shared machine. The shadowed-slot
-cases took 125 s (small build) and 406 s (large build), run alone and beside
-one other job.
-With the bound on shadowed runs, ``top-large-trk-cross-unequal`` passes its
-crossing check, with slot 1 on the outbound walker and slots 0 and 2 on the
-inbound walker at every hop of its window.
+cases took 125 s (small build) and 406 s (large build), run beside one other
+job. ``top-large-trk-cross-unequal`` passes its crossing check, with slot 1 on
+the outbound walker and slots 0 and 2 on the inbound walker at every hop of
+its window. No slot of it is shadowed for more than 3 runs, so the bound on
+shadowed runs does not act there.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -941,18 +942,17 @@ With the bound on shadowed runs the crossing passes in both builds. In the
 small build both walkers keep their first tracks (2 births, no deaths), and
 the outbound walker's slot is off it and not held at 43 hops, between hops
 443 and 480 and from 640 to 655, the inbound walker's at 24 hops between
-hops 457 and 488. In the large
-build there were 11 births and 4 deaths, none of them of a walker's first
-track, and neither first track left its walker. The model before the bound
-gave the same births, deaths and hops in both crossings, so no slot reached
-the bound there. The forward fall alarmed at hop 3,577 in the small build
-(first candidate at hop 407) and at hop 3,573 in the large build (first
-candidate at hop 406). The sideways fall alarmed at hop 3,699 in the small
-build (first candidate at hop 525) and at hop 3,696 in the large
-build (first candidate at hop 512). The runs took 105 and
-456 s for the crossings, 328 and 377 s for the small-build falls and 729
-and 440 s for the large-build falls, one build and scenario at a
-time beside one other job on the shared machine, 2,436 s in all.
+hops 457 and 488. In the large build there were 11 births and 4 deaths, none
+of them of a walker's first track, and neither first track left its walker.
+The model before the bound gave the same births, deaths and hops in both
+crossings, so no slot reached the bound there. The forward fall alarmed at
+hop 3,577 in the small build (first candidate at hop 407) and at hop 3,573 in
+the large build (first candidate at hop 406). The sideways fall alarmed at
+hop 3,699 in the small build (first candidate at hop 525) and at hop 3,696 in
+the large build (first candidate at hop 512). The runs took 105 and 456 s for
+the crossings, 328 and 377 s for the small-build falls and 729 and 440 s for
+the large-build falls, one build and scenario at a time beside one other job
+on the shared machine, 2,436 s in all.
 
 Detection figures
 ~~~~~~~~~~~~~~~~~
