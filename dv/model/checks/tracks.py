@@ -209,7 +209,7 @@ def retracked(spec, all_records, options, log):
     log(f"{weak} has a live tracked slot on it at {len(before)} of {met - hops[0]} hops "
         f"before the meeting")
 
-    # One slot generation must reach the weaker occupant by the deadline and stay
+    # Require one slot generation on the weaker occupant by the deadline and to the end
     sets = {h: covering_slots(by_hop[h], places[weak][h], range_tolerance, angle_tolerance)
             for h in range(left, hops[-1] + 1)}
     for h in range(left, deadline + 1):
