@@ -365,9 +365,10 @@ scenario but the shadowed-slot cases sets ``TRACK_EN`` with ``MAX_DET`` 8
 and its own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and
 deaths show in the records as changes of the live flag and the generation.
 The shadowed-slot cases set ``TRACK_EN`` only and leave every other tracker
-register at its reset value. ``DETECT`` stays at its reset value. Because the range window is applied
-after the mean is removed, a strong moving occupant leaves a small, changing
-residue at range bin 0, and the reset ``MIN_RANGE`` of 4 keeps CFAR off it.
+register at its reset value. ``DETECT`` stays at its reset value. Because the
+range window is applied after the mean is removed, a strong moving occupant
+leaves a small, changing residue at range bin 0, and the reset ``MIN_RANGE``
+of 4 keeps CFAR off it.
 
 The cases in the second group below also run case checks on the streamed
 records (``dv/model/checks/review.py``). A crossing check places each body of
@@ -469,17 +470,22 @@ its torso (head to pelvis) and a reflector of the scene by its one point.
        reflector of reflectivity 1 approaching at 4 m/s, both in angle bin 0.
        The weaker reflector is tracked from hop 3, meets the stronger one at
        hop 38 and leaves it at hop 84, so the check needs it tracked again
-       by hop 116.
+       by hop 116. Its slot stops at range start 67 at hop 31, is shadowed on
+       every later run and is free at hop 95 after 64 shadowed runs. It is
+       then born again on the weaker reflector and follows it from hop 97.
    * - ``top-large-trk-shadow``
      - 124
      - The same in the large build, with slots 2 to 7 manual, so that only
-       two slots are tracked as in the small build.
+       two slots are tracked as in the small build. Slot 1 stops, is freed
+       and follows the weaker reflector again at the same hops.
 
 The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
-build) each when run three at a time on the shared machine.
-``top-large-trk-cross-unequal`` fails its crossing check and is listed in the
-known issues: while the walkers share a range peak, the weaker walker has no
-detection of its own for four tracker runs and its slot dies.
+build) each when run three at a time on the shared machine. The shadowed-slot
+cases took 125 s (small build) and 406 s (large build), run beside one other
+job. ``top-large-trk-cross-unequal`` passes its crossing check, with slot 1 on
+the outbound walker and slots 0 and 2 on the inbound walker at every hop of
+its window. No slot of it is shadowed for more than 3 runs, so the bound on
+shadowed runs does not act there.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1020,20 +1026,23 @@ walker and not held. It ends with ``full-length: PASS`` or
 
 Run it with ``make model-full-length`` or, for one case,
 ``python3 dv/model/full_length.py --build small --scenario crossing``. It is
-not part of ``make test`` because it takes far longer than two minutes. The
-crossing took 41 to 151 s (small build) and 144 to 642 s (large build) on
-the shared machine, one build and scenario at a time. With the present
-tracker rules the crossing passes in both builds (large build: 11 births and
-4 deaths in all, none of them of a walker's first track). In the small build
-the outbound walker's slot is off its walker and not held for 43 hops (443 to
-453, 456 to 462, 472 to 480 and 640 to 655) and the inbound walker's slot for
-24 hops (457 to 469 and 478 to 488), and both return. With the present
-tracker and column scaling, the small-build forward fall alarmed
-at hop 3,577 (first candidate at hop 407, 142 to 610 s) and the sideways
-fall at hop 3,699 (first candidate at hop 525, 143 to 599 s). In the large
-build the forward fall alarmed at hop 3,573 (first candidate at hop 406,
-452 s) and the sideways fall at hop 3,696 (first candidate at hop 512,
-450 s).
+not part of ``make test`` because it takes far longer than two minutes.
+
+With the bound on shadowed runs the crossing passes in both builds. In the
+small build both walkers keep their first tracks (2 births, no deaths), and
+the outbound walker's slot is off it and not held at 43 hops, between hops
+443 and 480 and from 640 to 655, the inbound walker's at 24 hops between
+hops 457 and 488. In the large build there were 11 births and 4 deaths, none
+of them of a walker's first track, and neither first track left its walker.
+The model before the bound gave the same births, deaths and hops in both
+crossings, so no slot reached the bound there. The forward fall alarmed at
+hop 3,577 in the small build (first candidate at hop 407) and at hop 3,573 in
+the large build (first candidate at hop 406). The sideways fall alarmed at
+hop 3,699 in the small build (first candidate at hop 525) and at hop 3,696 in
+the large build (first candidate at hop 512). The runs took 105 and 456 s for
+the crossings, 328 and 377 s for the small-build falls and 729 and 440 s for
+the large-build falls, one build and scenario at a time beside one other job
+on the shared machine, 2,436 s in all.
 
 Detection figures
 ~~~~~~~~~~~~~~~~~
