@@ -200,6 +200,8 @@ localparam FEAT_W           = `BRK_FEAT_W;
 localparam EVT_BEATS        = 4;
 localparam SPEC_BEATS       = 130;
 localparam SPEC_HEADER      = 2;
+localparam EVT_DATA_W       = `BRK_EVT_DATA_W;
+localparam SPEC_DATA_W      = `BRK_SPEC_DATA_W;
 
 // Number formats
 localparam ADC_W            = `BRK_ADC_W;
@@ -209,9 +211,9 @@ localparam RING_W           = `BRK_RING_W;
 localparam POWER_W          = `BRK_POWER_W;
 localparam BIN_POWER_W      = `BRK_BIN_POWER_W;
 localparam COEF_W           = 16;
-localparam ENERGY_W         = 16;
-localparam SCALE_W          = 7;
-localparam GEN_W            = 8;
+localparam ENERGY_W         = `BRK_ENERGY_W;
+localparam SCALE_W          = `BRK_SCALE_W;
+localparam GEN_W            = `BRK_GEN_W;
 localparam HOP_W            = `BRK_HOP_W;
 localparam CV_TAG_W         = `BRK_CV_TAG_W;
 localparam STFT_N           = 128;

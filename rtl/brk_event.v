@@ -18,7 +18,7 @@ module brk_event #(
     input  wire [                  `BRK_FEAT_W-1:0] feat_data,
     output wire                                     m_axis_evt_tvalid,
     input  wire                                     m_axis_evt_tready,
-    output wire [                             63:0] m_axis_evt_tdata,
+    output wire [              `BRK_EVT_DATA_W-1:0] m_axis_evt_tdata,
     output wire                                     m_axis_evt_tlast,
     output wire [`BRK_SLOT_STATES_W(NUM_SLOTS)-1:0] slot_state,
     output wire [                    NUM_SLOTS-1:0] slot_held,
@@ -137,7 +137,7 @@ module brk_event #(
   reg  [           HOP_W-1:0] rel_hop_reg;
   reg                         beat_valid_reg;
   reg                         beat_first_reg;
-  reg  [                63:0] beat_data_reg;
+  reg  [      EVT_DATA_W-1:0] beat_data_reg;
   reg                         drop_hold_reg;
   reg  [                 1:0] out_beat_reg;
 
@@ -185,7 +185,7 @@ module brk_event #(
   wire [          SLOT_W-1:0] rel_slot;
   wire [                 1:0] rel_part;
   wire [           REC_W-1:0] rel_record;
-  reg  [                63:0] beat;
+  reg  [      EVT_DATA_W-1:0] beat;
 
   wire                        fifo_wr;
   wire                        fifo_empty;
@@ -549,7 +549,7 @@ module brk_event #(
 
   brk_fifo #(
       .DEPTH(FIFO_DEPTH),
-      .WIDTH(64)
+      .WIDTH(EVT_DATA_W)
   ) u_fifo (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -7,24 +7,24 @@ module brk_event_checker #(
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   run_start,
-    input wire                   feat_valid,
-    input wire [`BRK_FEAT_W-1:0] feat_data,
-    input wire                   m_axis_evt_tvalid,
-    input wire                   m_axis_evt_tready,
-    input wire [           63:0] m_axis_evt_tdata,
-    input wire                   m_axis_evt_tlast,
-    input wire                   update,
-    input wire [            3:0] update_slot,
-    input wire                   update_fresh,
-    input wire [            2:0] update_base,
-    input wire [            2:0] update_next,
-    input wire                   fifo_wr,
-    input wire                   beat_first,
-    input wire                   drop_hold,
-    input wire [            6:0] fifo_count
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         run_start,
+    input wire                         feat_valid,
+    input wire [      `BRK_FEAT_W-1:0] feat_data,
+    input wire                         m_axis_evt_tvalid,
+    input wire                         m_axis_evt_tready,
+    input wire [  `BRK_EVT_DATA_W-1:0] m_axis_evt_tdata,
+    input wire                         m_axis_evt_tlast,
+    input wire                         update,
+    input wire [`BRK_SLOT_FIELD_W-1:0] update_slot,
+    input wire                         update_fresh,
+    input wire [  `BRK_EV_STATE_W-1:0] update_base,
+    input wire [  `BRK_EV_STATE_W-1:0] update_next,
+    input wire                         fifo_wr,
+    input wire                         beat_first,
+    input wire                         drop_hold,
+    input wire [                  6:0] fifo_count
 );
 
   `include "brk_defs.vh"

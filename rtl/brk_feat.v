@@ -19,20 +19,20 @@ module brk_feat #(
     input  wire                                 col_done_valid,
     input  wire [          `BRK_COL_INFO_W-1:0] col_info,
     output wire                                 col_rd_en,
-    output wire [                          1:0] col_rd_bank,
+    output wire [          `BRK_COL_BANK_W-1:0] col_rd_bank,
     output wire [           `BRK_STFT_LOG2-1:0] col_rd_addr,
     input  wire [         `BRK_BIN_POWER_W-1:0] col_rd_data,
     output wire                                 col_release,
     output wire                                 feat_valid,
     output wire [              `BRK_FEAT_W-1:0] feat_data,
     output wire                                 cen_valid,
-    output wire [                          3:0] cen_slot,
-    output wire [                          7:0] cen_gen,
-    output wire [                          7:0] cen_value,
+    output wire [        `BRK_SLOT_FIELD_W-1:0] cen_slot,
+    output wire [               `BRK_GEN_W-1:0] cen_gen,
+    output wire [          `BRK_CENTROID_W-1:0] cen_value,
     output wire                                 cen_done,
     output wire                                 m_axis_spec_tvalid,
     input  wire                                 m_axis_spec_tready,
-    output wire [                         31:0] m_axis_spec_tdata,
+    output wire [         `BRK_SPEC_DATA_W-1:0] m_axis_spec_tdata,
     output wire                                 m_axis_spec_tlast,
     output wire                                 spec_drop,
     output wire                                 busy
@@ -43,18 +43,18 @@ module brk_feat #(
 
   localparam SPEC_FIFO_BEATS = (NUM_SLOTS > 2) ? 2048 : 512;
   localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
-  localparam SUM_W = 39;
+  localparam SUM_W = `BRK_COL_SUM_W;
   localparam LOW_W = 20;
   localparam HIGH_W = SUM_W - LOW_W;
-  localparam SHIFT_W = 5;
-  localparam S0P_W = 18;
-  localparam S1_W = 24;
-  localparam S2_W = 30;
+  localparam SHIFT_W = `BRK_MOMENT_SHIFT_W;
+  localparam S0P_W = `BRK_MOMENT_S0_W;
+  localparam S1_W = `BRK_MOMENT_S1_W;
+  localparam S2_W = `BRK_MOMENT_S2_W;
   localparam CENT_Q_W = 11;
   localparam SPREAD_Q_W = 17;
   localparam CTX_DEPTH = 4;
   localparam CTX_AW = 2;
-  localparam ENV_W = 7;
+  localparam ENV_W = `BRK_VELOCITY_W;
   localparam [6:0] SHIFT_BASE = 7'd16;
   localparam LENGTH_FIRST = 17;
   localparam [7:0] CENT_MAX = 8'd63;

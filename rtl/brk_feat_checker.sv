@@ -1,36 +1,38 @@
 // Bracken-RSP feature checker
 
+`include "brk_widths.vh"
+
 module brk_feat_checker #(
     parameter DEPTH_BEATS = 2048
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        col_bin_valid,
-    input logic [ 6:0] bin_count,
-    input logic        col_done_valid,
-    input logic        ctx_push,
-    input logic        ctx_issue,
-    input logic        ctx_retire,
-    input logic [ 2:0] ctx_count,
-    input logic [ 2:0] ctx_waiting,
-    input logic        col_rd_en,
-    input logic [ 1:0] col_rd_bank,
-    input logic        col_release,
-    input logic        divide_start,
-    input logic [17:0] divisor,
-    input logic [27:0] centroid_dividend,
-    input logic [33:0] spread_dividend,
-    input logic        open_valid,
-    input logic        open_room,
-    input logic        word_write,
-    input logic [63:0] word_data,
-    input logic        out_half,
-    input logic [11:0] words_used,
-    input logic        spec_drop,
-    input logic        tvalid,
-    input logic        tready,
-    input logic [31:0] tdata,
-    input logic        tlast
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        col_bin_valid,
+    input logic [                 6:0] bin_count,
+    input logic                        col_done_valid,
+    input logic                        ctx_push,
+    input logic                        ctx_issue,
+    input logic                        ctx_retire,
+    input logic [                 2:0] ctx_count,
+    input logic [                 2:0] ctx_waiting,
+    input logic                        col_rd_en,
+    input logic [ `BRK_COL_BANK_W-1:0] col_rd_bank,
+    input logic                        col_release,
+    input logic                        divide_start,
+    input logic [`BRK_MOMENT_S0_W-1:0] divisor,
+    input logic [                27:0] centroid_dividend,
+    input logic [                33:0] spread_dividend,
+    input logic                        open_valid,
+    input logic                        open_room,
+    input logic                        word_write,
+    input logic [`BRK_SPEC_WORD_W-1:0] word_data,
+    input logic                        out_half,
+    input logic [                11:0] words_used,
+    input logic                        spec_drop,
+    input logic                        tvalid,
+    input logic                        tready,
+    input logic [`BRK_SPEC_DATA_W-1:0] tdata,
+    input logic                        tlast
 );
 
   // Sample the reset for the disable conditions. They read rst_n after the

@@ -1,15 +1,18 @@
 // Bracken-RSP energy code
 
+`include "brk_widths.vh"
+
 module brk_feat_code (
-    input  wire        clk,
-    input  wire [38:0] value,
-    input  wire [ 6:0] scale,
-    output wire [15:0] code
+    input  wire                      clk,
+    input  wire [`BRK_COL_SUM_W-1:0] value,
+    input  wire [  `BRK_SCALE_W-1:0] scale,
+    output wire [ `BRK_ENERGY_W-1:0] code
 );
 
-  localparam VALUE_W = 39;
+  localparam VALUE_W = `BRK_COL_SUM_W;
   localparam MANT_W = 9;
-  localparam SCALE_W = 7;
+  localparam SCALE_W = `BRK_SCALE_W;
+  localparam CODE_W = `BRK_ENERGY_W;
   localparam LEVEL_W = 8;
   localparam [LEVEL_W-1:0] CODE_BIAS = 8'd17;
 
@@ -39,7 +42,7 @@ module brk_feat_code (
   wire [VALUE_W+MANT_W-2:0] extended;
   wire [VALUE_W+MANT_W-2:0] normal;
   wire [       LEVEL_W-1:0] level;
-  reg  [              15:0] code_reg;
+  reg  [        CODE_W-1:0] code_reg;
 
   assign extended = {value_reg, {MANT_W{1'b0}}};
   assign normal   = extended >> lead_reg;
@@ -47,7 +50,7 @@ module brk_feat_code (
 
   // Give a negative level the zero code, below every code of level 0
   always @(posedge clk) begin
-    if (lead_zero_reg || level[LEVEL_W-1]) code_reg <= 16'd0;
+    if (lead_zero_reg || level[LEVEL_W-1]) code_reg <= {CODE_W{1'b0}};
     else code_reg <= {level[LEVEL_W-2:0], normal[MANT_W-1:0]};
   end
 

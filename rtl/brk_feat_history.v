@@ -1,27 +1,30 @@
 // Bracken-RSP envelope history and swing
 
+`include "brk_widths.vh"
+
 module brk_feat_history #(
     parameter NUM_SLOTS = 8
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         clear,
-    input  wire                         in_valid,
-    input  wire [$clog2(NUM_SLOTS)-1:0] in_slot,
-    input  wire [                  7:0] in_generation,
-    input  wire                         in_push,
-    input  wire [                  6:0] in_entry,
-    output wire                         out_valid,
-    output wire [                  6:0] out_swing
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              clear,
+    input  wire                              in_valid,
+    input  wire [`BRK_SLOT_W(NUM_SLOTS)-1:0] in_slot,
+    input  wire [            `BRK_GEN_W-1:0] in_generation,
+    input  wire                              in_push,
+    input  wire [       `BRK_VELOCITY_W-1:0] in_entry,
+    output wire                              out_valid,
+    output wire [          `BRK_SWING_W-1:0] out_swing
 );
 
   localparam ENTRIES = 16;
-  localparam ENTRY_W = 7;
+  localparam ENTRY_W = `BRK_VELOCITY_W;
+  localparam GEN_W = `BRK_GEN_W;
   localparam HISTORY_W = ENTRIES * ENTRY_W;
 
   // Per-slot history, newest entry in the low bits
   reg  [HISTORY_W-1:0] history_reg    [0:NUM_SLOTS-1];
-  reg  [          7:0] generation_reg [0:NUM_SLOTS-1];
+  reg  [    GEN_W-1:0] generation_reg [0:NUM_SLOTS-1];
   reg  [NUM_SLOTS-1:0] seen_reg;
   wire [HISTORY_W-1:0] current;
   wire                 new_generation;
@@ -41,7 +44,7 @@ module brk_feat_history #(
       seen_reg <= {NUM_SLOTS{1'b0}};
       for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
         history_reg[slot]    <= {HISTORY_W{1'b0}};
-        generation_reg[slot] <= 8'd0;
+        generation_reg[slot] <= {GEN_W{1'b0}};
       end
     end else if (in_valid) begin
       seen_reg[in_slot]       <= 1'b1;

@@ -1,32 +1,34 @@
 // Bracken-RSP column moments and envelopes
 
+`include "brk_widths.vh"
+
 module brk_feat_moments (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        in_valid,
-    input  wire        in_first,
-    input  wire        in_last,
-    input  wire [31:0] in_power,
-    input  wire [ 6:0] in_velocity,
-    input  wire [ 4:0] in_shift,
-    input  wire [38:0] in_total,
-    output wire        out_valid,
-    output wire [17:0] out_sum0,
-    output wire [23:0] out_sum1,
-    output wire [29:0] out_sum2,
-    output wire [ 6:0] out_env10,
-    output wire [ 6:0] out_env90
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           in_valid,
+    input  wire                           in_first,
+    input  wire                           in_last,
+    input  wire [   `BRK_BIN_POWER_W-1:0] in_power,
+    input  wire [    `BRK_VELOCITY_W-1:0] in_velocity,
+    input  wire [`BRK_MOMENT_SHIFT_W-1:0] in_shift,
+    input  wire [     `BRK_COL_SUM_W-1:0] in_total,
+    output wire                           out_valid,
+    output wire [   `BRK_MOMENT_S0_W-1:0] out_sum0,
+    output wire [   `BRK_MOMENT_S1_W-1:0] out_sum1,
+    output wire [   `BRK_MOMENT_S2_W-1:0] out_sum2,
+    output wire [    `BRK_VELOCITY_W-1:0] out_env10,
+    output wire [    `BRK_VELOCITY_W-1:0] out_env90
 );
 
   localparam Q_W = 17;
-  localparam CUM_W = 18;
-  localparam TOTAL_W = 39;
+  localparam CUM_W = `BRK_MOMENT_S0_W;
+  localparam TOTAL_W = `BRK_COL_SUM_W;
   localparam WORD_W = 22;
   localparam TOTAL_HIGH_W = TOTAL_W - WORD_W;
   localparam TEN_HIGH_W = 14;
   localparam NINE_HIGH_W = 21;
-  localparam SUM1_W = 24;
-  localparam PROD2_W = 30;
+  localparam SUM1_W = `BRK_MOMENT_S1_W;
+  localparam PROD2_W = `BRK_MOMENT_S2_W;
   localparam HALF_W = 15;
   localparam Q_LOW_W = 9;
   localparam PART1_W = 7 + Q_LOW_W + 1;

@@ -1,27 +1,29 @@
 // Bracken-RSP spectrogram column FIFO
 
+`include "brk_widths.vh"
+
 module brk_feat_stream #(
     parameter DEPTH_BEATS = 2048
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        open_valid,
-    input  wire [63:0] open_word,
-    input  wire        bin_valid,
-    input  wire [31:0] bin_data,
-    output wire        drop,
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire [31:0] m_axis_tdata,
-    output wire        m_axis_tlast
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        open_valid,
+    input  wire [`BRK_SPEC_WORD_W-1:0] open_word,
+    input  wire                        bin_valid,
+    input  wire [`BRK_BIN_POWER_W-1:0] bin_data,
+    output wire                        drop,
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire [`BRK_SPEC_DATA_W-1:0] m_axis_tdata,
+    output wire                        m_axis_tlast
 );
 
   // Two beats a word, so a column of 130 beats is 65 words and is written at
   // half rate while its bins arrive one a cycle
   localparam DEPTH = DEPTH_BEATS / 2;
   localparam AW = $clog2(DEPTH);
-  localparam WORD_W = 64;
-  localparam BEAT_W = 32;
+  localparam WORD_W = `BRK_SPEC_WORD_W;
+  localparam BEAT_W = `BRK_SPEC_DATA_W;
   localparam [AW:0] COLUMN_WORDS = 65;
   localparam [7:0] LAST_BEAT = 8'd129;
   localparam QUEUE_DEPTH = 4;

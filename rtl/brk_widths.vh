@@ -13,6 +13,23 @@
 `define BRK_HOP_W 32
 `define BRK_STFT_LOG2 7
 `define BRK_CV_TAG_W 7
+`define BRK_ENERGY_W 16
+`define BRK_SCALE_W 7
+`define BRK_GEN_W 8
+`define BRK_VELOCITY_W 7
+`define BRK_SWING_W 7
+`define BRK_CENTROID_W 8
+`define BRK_SLOT_FIELD_W 4
+`define BRK_COL_BANK_W 2
+`define BRK_EVT_DATA_W 64
+`define BRK_SPEC_DATA_W 32
+
+// Feature pass: column sums, moment shift and moments
+`define BRK_COL_SUM_W 39
+`define BRK_MOMENT_SHIFT_W 5
+`define BRK_MOMENT_S0_W 18
+`define BRK_MOMENT_S1_W 24
+`define BRK_MOMENT_S2_W 30
 
 // Record widths, checked against their last field in brk_rsp
 `define BRK_DESC_W 52
@@ -32,11 +49,13 @@
 `define BRK_RD_DATA_W (2 * `BRK_WIN_W)
 `define BRK_PROF_DATA_W (2 * `BRK_PROF_W)
 `define BRK_RING_DATA_W (2 * `BRK_RING_W + 1)
+`define BRK_SPEC_WORD_W (2 * `BRK_SPEC_DATA_W)
 
 // Buses of a build
 `define BRK_HOP_CFG_W(slots) (`BRK_HOP_CFG_COMMON_W + `BRK_SLOT_CFG_W * (slots))
 `define BRK_TABLE_W(slots) (`BRK_TT_W * (slots))
 `define BRK_SLOT_INFO_BUS_W(slots) (`BRK_SLOT_INFO_W * (slots))
+`define BRK_SLOT_W(slots) ($clog2(slots))
 `define BRK_SLOT_STATES_W(slots) (`BRK_EV_STATE_W * (slots))
 `define BRK_BIN_W(samples) ($clog2(samples) - 1)
 `define BRK_CV_AW(tx, samples) ($clog2(4 * (tx)) + $clog2(samples) - 1)

@@ -22,4 +22,5 @@ opt -fast
 [files]
 stream_formal.sv
 ../../rtl/brk_feat_stream.v
+../../rtl/brk_widths.vh
 ../../rtl/brk_ram_1r1w.v
