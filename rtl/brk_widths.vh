@@ -15,10 +15,7 @@
 `define BRK_CV_TAG_W 7
 `define BRK_ENERGY_W 16
 `define BRK_SCALE_W 7
-`define BRK_GEN_W 8
-`define BRK_VELOCITY_W 7
 `define BRK_SWING_W 7
-`define BRK_CENTROID_W 8
 `define BRK_SLOT_FIELD_W 4
 `define BRK_COL_BANK_W 2
 `define BRK_EVT_DATA_W 64
@@ -55,7 +52,6 @@
 `define BRK_HOP_CFG_W(slots) (`BRK_HOP_CFG_COMMON_W + `BRK_SLOT_CFG_W * (slots))
 `define BRK_TABLE_W(slots) (`BRK_TT_W * (slots))
 `define BRK_SLOT_INFO_BUS_W(slots) (`BRK_SLOT_INFO_W * (slots))
-`define BRK_SLOT_W(slots) ($clog2(slots))
 `define BRK_SLOT_STATES_W(slots) (`BRK_EV_STATE_W * (slots))
 `define BRK_BIN_W(samples) ($clog2(samples) - 1)
 `define BRK_CV_AW(tx, samples) ($clog2(4 * (tx)) + $clog2(samples) - 1)
