@@ -50,9 +50,23 @@ seconds and may start before time 0, so a run of a few hops can begin in the
 middle of a motion. The activities are ``walk``, ``sit``, ``bed`` (lie on a
 bed), ``stand``, ``bend``, ``fall`` (forward, back, left or right, tipping
 about the feet with an angle that grows with time squared), ``slump`` and
-``floor``. The chest and abdomen breathe by 4 mm at 0.25 Hz. A fall moves the
-body down and away from the sensor, so its velocity is negative. The rooms
-``bathroom`` and ``bedroom`` add walls and furniture as static scatterers.
+``floor``. A fall moves the body down and away from the sensor, so its
+velocity is negative. The rooms ``bathroom`` and ``bedroom`` add walls and
+furniture as static scatterers.
+
+The chest and abdomen breathe along the torso normal, which is perpendicular
+to the line from the pelvis to the head and turns with every pose. A standing
+or sitting body breathes forward along its heading, a body lying on a bed or
+on the floor breathes upward, and a body that has fallen sideways lies on its
+side and breathes along its heading. Each body draws its rate (10 to 24
+breaths per minute), its peak-to-peak depth (2 to 8 mm) and its phase from a
+random stream of its own, spawned from the scenario seed, so a scenario
+always repeats and adding a body or a timing fault leaves the other bodies'
+breathing unchanged. A body can set ``breath_rate`` (per minute) and
+``breathing`` (depth in metres, 0 for none) itself.
+``make test-plant-breathing`` checks the direction in eight poses and activities, the drawn
+rate and depth against the motion of the chest points, the ranges over 400
+draws and the independence of the streams.
 
 Scenario file
 ~~~~~~~~~~~~~
@@ -1118,7 +1132,9 @@ The candidates and alarms of the runner matched those of
 fall and 500 hops of a large one. The plant of the runner synthesizes a chunk
 of hops in one array step, in single precision, with each range rate taken
 from consecutive ramps. It draws the same noise as ``dv/plant/make_case.py``
-and its ADC codes differ from it by at most one code.
+and its ADC codes differ from it by at most one code, which
+``make test-plant-breathing`` checks over 48 small and 64 large ramps of a
+bedroom with a standing body and a body breathing on the floor.
 
 A fall counts as alarmed when an alarm is raised in a slot that lies on the
 faller (within 12 bins of the faller's points in range, weighing one angle bin

@@ -51,18 +51,39 @@ CROUCHED = {
 
 
 def lying(height):
-    return {
+    return with_normal({
         "head": (0.0, 1.62, height + 0.08), "chest": (0.0, 1.35, height + 0.1),
         "abdomen": (0.0, 1.10, height + 0.1), "pelvis": (0.0, 0.92, height + 0.08),
         "arm_l": (-0.25, 1.15, height + 0.05), "arm_r": (0.25, 1.15, height + 0.05),
         "hand_l": (-0.25, 0.85, height + 0.03), "hand_r": (0.25, 0.85, height + 0.03),
         "knee_l": (-0.1, 0.50, height + 0.05), "knee_r": (0.1, 0.50, height + 0.05),
         "foot_l": (-0.1, 0.08, height + 0.05), "foot_r": (0.1, 0.08, height + 0.05),
-    }
+    })
 
 
-POSES = {"stand": STANDING, "sit": SITTING, "bend": BENT, "crouch": CROUCHED,
+def with_normal(pose):
+    """Add the torso normal, perpendicular to the spine from pelvis to head.
+
+    The normal lies in the body's forward and up plane, with the sign that
+    points it forward or up. A pose carries it as a direction, so blends and
+    tilts turn it with the torso.
+    """
+    spine_y = pose["head"][1] - pose["pelvis"][1]
+    spine_z = pose["head"][2] - pose["pelvis"][2]
+    normal_y, normal_z = spine_z, -spine_y
+    if normal_y + normal_z < 0:
+        normal_y, normal_z = -normal_y, -normal_z
+    length = math.hypot(normal_y, normal_z)
+    return dict(pose, normal=(0.0, normal_y / length, normal_z / length))
+
+
+POSES = {"stand": with_normal(STANDING), "sit": with_normal(SITTING),
+         "bend": with_normal(BENT), "crouch": with_normal(CROUCHED),
          "bed": lying(0.55), "floor": lying(0.0)}
+
+# Adult breathing range: breaths per minute and peak-to-peak depth in metres
+BREATH_RATES = (10.0, 24.0)
+BREATH_DEPTHS = (0.002, 0.008)
 
 
 def smooth(fraction):
@@ -71,9 +92,17 @@ def smooth(fraction):
 
 
 def blend(pose_a, pose_b, weight):
-    return {name: tuple((1 - weight) * a + weight * b
-                        for a, b in zip(pose_a[name], pose_b[name]))
-            for name in POINT_NAMES}
+    result = {name: tuple((1 - weight) * a + weight * b
+                          for a, b in zip(pose_a[name], pose_b[name]))
+              for name in POINT_NAMES}
+
+    # Turn the normal the short way, since its sign does not change the motion
+    normal_a, normal_b = pose_a["normal"], pose_b["normal"]
+    sign = -1.0 if sum(a * b for a, b in zip(normal_a, normal_b)) < 0 else 1.0
+    mixed = [(1 - weight) * sign * a + weight * b for a, b in zip(normal_a, normal_b)]
+    length = math.sqrt(sum(value * value for value in mixed))
+    result["normal"] = tuple(value / length for value in mixed) if length > 1e-9 else normal_b
+    return result
 
 
 def tilt(pose, angle, direction):
@@ -84,7 +113,11 @@ def tilt(pose, angle, direction):
         along = x * dx + y * dy
         across_x, across_y = x - along * dx, y - along * dy
         new_along = along * math.cos(angle) + z * math.sin(angle)
-        new_z = max(-along * math.sin(angle) + z * math.cos(angle), 0.04)
+        new_z = -along * math.sin(angle) + z * math.cos(angle)
+
+        # Keep points above the floor, but turn the normal freely
+        if name != "normal":
+            new_z = max(new_z, 0.04)
         result[name] = (across_x + new_along * dx, across_y + new_along * dy, new_z)
     return result
 
@@ -96,18 +129,33 @@ class Body:
     short run can begin in the middle of a motion) and a duration. Between
     activities the body holds the last pose. Positions are in the room frame
     with the sensor above the floor origin looking along +y.
+
+    The chest and abdomen move along the torso normal. The breathing rate,
+    depth and phase are drawn from the body's own stream rng unless the spec
+    gives them. Without a stream (geometry checks only) they take the middle
+    of the adult range.
     """
 
     def __init__(self, spec, rng):
         self.x, self.y = spec.get("position", [0.0, 2.0])
         self.heading = math.radians(spec.get("heading", 90.0))
         self.reflectivity = spec.get("reflectivity", 1.0)
-        self.breathing = spec.get("breathing", 0.004)
         self.size = spec.get("size", 1.0)
         self.activities = sorted(spec.get("activities", []), key=lambda a: a["start"])
         self.start_pose = spec.get("pose", "stand")
         self.key = spec.get("name", "body")
         self.rng = rng
+
+        # Draw the breathing, then apply the values the spec gives
+        if rng is None:
+            rate, depth, phase = sum(BREATH_RATES) / 2, sum(BREATH_DEPTHS) / 2, 0.0
+        else:
+            rate = float(rng.uniform(*BREATH_RATES))
+            depth = float(rng.uniform(*BREATH_DEPTHS))
+            phase = float(rng.uniform(0.0, 2 * math.pi))
+        self.breath_rate = spec.get("breath_rate", rate)
+        self.breathing = spec.get("breathing", depth)
+        self.breath_phase = phase
 
     def local_pose(self, t):
         pose = POSES[self.start_pose]
@@ -149,7 +197,7 @@ class Body:
                           "right": -math.pi / 2, "back": math.pi}[side]
                 direction = math.pi / 2 + offset
                 collapse = activity.get("collapse", 0.3)
-                crouched = blend(pose, SITTING, collapse * smooth(fraction))
+                crouched = blend(pose, POSES["sit"], collapse * smooth(fraction))
                 pose = tilt(crouched, (math.pi / 2) * fraction ** 2, direction)
         return pose, x, y, heading
 
@@ -157,16 +205,24 @@ class Body:
         pose, x, y, heading = self.local_pose(t)
         rotation = heading - math.pi / 2
         cos_r, sin_r = math.cos(rotation), math.sin(rotation)
-        breath = self.breathing * math.sin(2 * math.pi * 0.25 * t)
+        breath = self.breath_offset(t)
+        normal_x, normal_y, normal_z = pose["normal"]
         result = []
         for name in POINT_NAMES:
             px, py, pz = (self.size * value for value in pose[name])
             if name in ("chest", "abdomen"):
-                py += breath
+                px += breath * normal_x
+                py += breath * normal_y
+                pz += breath * normal_z
             room = (x + px * cos_r - py * sin_r, y + px * sin_r + py * cos_r, pz)
             result.append((f"{self.key}.{name}", room,
                            self.reflectivity * REFLECTIVITY[name]))
         return result
+
+    def breath_offset(self, t):
+        """Chest displacement along the torso normal in metres."""
+        frequency = self.breath_rate / 60.0
+        return 0.5 * self.breathing * math.sin(2 * math.pi * frequency * t + self.breath_phase)
 
 
 def swing(pose, elapsed, speed):

@@ -27,8 +27,12 @@ class Scene:
     def __init__(self, spec, rng):
         self.statics = room_scatterers(spec.get("room", "none"))
         self.targets = spec.get("targets", [])
-        self.bodies = [Body(dict(body, name=body.get("name", f"body{i}")), rng)
-                       for i, body in enumerate(spec.get("bodies", []))]
+        bodies = spec.get("bodies", [])
+
+        # Give every body its own stream, so a body's draws never move the others' or the timeline's
+        streams = rng.spawn(len(bodies)) if rng is not None else [None] * len(bodies)
+        self.bodies = [Body(dict(body, name=body.get("name", f"body{i}")), stream)
+                       for i, (body, stream) in enumerate(zip(bodies, streams))]
 
     def points(self, t):
         result = list(self.statics)
