@@ -62,11 +62,18 @@ side and breathes along its heading. Each body draws its rate (10 to 24
 breaths per minute), its peak-to-peak depth (2 to 8 mm) and its phase from a
 random stream of its own, spawned from the scenario seed, so a scenario
 always repeats and adding a body or a timing fault leaves the other bodies'
-breathing unchanged. A body can set ``breath_rate`` (per minute) and
-``breathing`` (depth in metres, 0 for none) itself.
-``make test-plant-breathing`` checks the direction in eight poses and activities, the drawn
-rate and depth against the motion of the chest points, the ranges over 400
-draws and the independence of the streams.
+breathing unchanged. A body can set ``breath_rate`` (per minute),
+``breathing`` (depth in metres, 0 for none) and ``breath_phase`` (degrees)
+itself. With ``"breath_axis": "heading"`` the chest and abdomen move along the
+heading in every pose, as in the earlier body model. Every body of the cases
+and of the full-length runs written for that model sets 15 breaths per
+minute, 8 mm, phase 0 and the heading axis, or keeps its breathing of 0, so
+their stimulus is the same as before. A new case leaves these keys out and
+takes the drawn breathing.
+``make test-plant-breathing`` checks the direction in eight poses and
+activities and with the heading axis, the drawn rate and depth against the
+motion of the chest points, the ranges over 400 draws and the independence of
+the streams.
 
 Scenario file
 ~~~~~~~~~~~~~

@@ -155,7 +155,10 @@ class Body:
             phase = float(rng.uniform(0.0, 2 * math.pi))
         self.breath_rate = spec.get("breath_rate", rate)
         self.breathing = spec.get("breathing", depth)
-        self.breath_phase = phase
+        self.breath_phase = math.radians(spec["breath_phase"]) if "breath_phase" in spec else phase
+        self.breath_axis = spec.get("breath_axis", "normal")
+        if self.breath_axis not in ("normal", "heading"):
+            raise ValueError(f"{self.key}: breath_axis must be normal or heading")
 
     def local_pose(self, t):
         pose = POSES[self.start_pose]
@@ -207,6 +210,10 @@ class Body:
         cos_r, sin_r = math.cos(rotation), math.sin(rotation)
         breath = self.breath_offset(t)
         normal_x, normal_y, normal_z = pose["normal"]
+
+        # Keep the earlier breathing along the heading, whatever the pose
+        if self.breath_axis == "heading":
+            normal_x, normal_y, normal_z = 0.0, 1.0, 0.0
         result = []
         for name in POINT_NAMES:
             px, py, pz = (self.size * value for value in pose[name])

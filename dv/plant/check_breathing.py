@@ -99,6 +99,11 @@ def check_poses():
                                    {"kind": "sit", "start": 1.0, "duration": 1.0}]}
     check_pose("walking then sitting", walk_and_sit, along, LEAN_LIMIT, start=3.0)
 
+    # The heading axis keeps the earlier breathing, even lying down
+    check_pose("lying on a bed with the heading axis", {"position": [0.3, 2.0], "heading": heading,
+                                                        "pose": "bed", "breath_axis": "heading"},
+               along, DIRECTION_LIMIT)
+
 
 def check_draws():
     """Draws cover the range, repeat with the seed and belong to each body."""
