@@ -172,3 +172,13 @@ other kind is not excused.
        ``top-detect-small-enables`` with its Verilator coverage run, and the
        equivalence proof of mutant M33, whose seven proofs run one after
        another.
+   * - ``test-top-trk-small-cross-breathing``
+     - Failing test
+     - The crossing of ``top-trk-small-cross`` with the drawn breathing of
+       the present body model. Records and every other output equal the
+       model. Only the crossing check fails. Slot 0 (generation 2) follows
+       the outbound walker up to hop 22 and is not live at hops 23 to 26, and
+       from hop 27 a new generation of slot 0 follows it, so the walker is
+       not followed by one live slot. The inbound walker keeps slot 1 at
+       every hop. This is the tracker's behaviour on the changed breathing,
+       and its cause has not been analysed beyond that.

@@ -471,6 +471,10 @@ its torso (head to pelvis) and a reflector of the scene by its one point.
        chests cross at range bin 64 at hop 17. The crossing check covers
        hops 4 to 33 (12 bins of closing). ``FALL_SWING`` is 127, so no slot
        is held.
+   * - ``top-trk-small-cross-breathing``
+     - 34
+     - The same walkers with drawn breathing instead of the earlier fixed
+       breathing. It fails its crossing check (see the known issues).
    * - ``top-large-trk-cross-long``
      - 30
      - The same at 3.0 m/s at angle bins 2 and -2, crossing at range bin 69
