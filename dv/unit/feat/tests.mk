@@ -22,5 +22,5 @@ test-feat_small_drop:
 
 test-feat_code:
 	python3 dv/unit/feat/gen_feat_code.py --seed $(SEED) --out $(FEAT_VECTORS)/code
-	$(SIM) rtl/brk_feat_code.v dv/unit/feat/tb_feat_code.sv --top tb_feat_code --seed $(SEED) +vectors=$(FEAT_VECTORS)/code
+	$(SIM) +incdir+rtl rtl/brk_feat_code.v dv/unit/feat/tb_feat_code.sv --top tb_feat_code --seed $(SEED) +vectors=$(FEAT_VECTORS)/code
 	python3 dv/unit/feat/check_feat_code.py $(FEAT_VECTORS)/code
