@@ -89,8 +89,8 @@ Results
 -------
 
 The RTL changed between the runs, so each row names the netlist it ran on by
-its size. The last two rows are the netlists of the present RTL (commit
-``d4d0f8e``), with 2 ``fakeram_256x64``, 28 ``fakeregfile_128x64`` and 1
+its size. The last two rows are the netlists of the RTL of commit
+``d4d0f8e``, the last on which the gate-level runs were made, with 2 ``fakeram_256x64``, 28 ``fakeregfile_128x64`` and 1
 ``fakeregfile_64x64`` macros in the small build and 4, 84 and 1 in the large
 build. Every netlist of the small build had 2 ``fakeram_256x64`` and 26
 ``fakeregfile_128x64`` macros, and the netlist of 183,413 cells also has the

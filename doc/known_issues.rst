@@ -162,16 +162,24 @@ other kind is not excused.
        but the two slots leave their own walkers for 43 and 24 hops, in
        stretches of 7 to 13 hops around the crossing and one of 16 hops
        (hops 640 to 655) well after it.
-   * - Time of ``.ci/run``
-     - Unmeasured target
-     - A complete ``.ci/run`` has not been timed since its phases run in one
-       make call. From measured CPU times it is estimated at 22 minutes on 8
-       cores, within the half hour that CI is meant to take
-       (``doc/verification.rst``). On 2 cores the same work would take about
-       81 minutes. Two jobs take 17 to 21 minutes on any number of cores:
-       ``top-detect-small-enables`` with its Verilator coverage run, and the
-       equivalence proof of mutant M33, whose seven proofs run one after
-       another.
+   * - Lying down on a bed in the plant
+     - Weakness
+     - The body model lies down by blending every point from the sitting
+       pose to the lying pose, so the pelvis slides 0.97 m and the head
+       1.7 m along the heading, and a lie of 1.4 s moves the torso about as
+       fast as a fall. A probe of such a lie through the detection runner, on
+       decision rules that were tried and not adopted, became a candidate and
+       alarmed. The lie-on-bed false alarms of the scenario sets may
+       therefore come from the plant as much as from the rules. A lie that
+       pivots about the pelvis is not modelled.
+   * - Time of ``.ci/run`` on two cores
+     - Weakness
+     - A complete ``.ci/run`` took 23.7 minutes on 8 cores, within the half
+       hour that CI aims at (``doc/verification.rst``, Continuous
+       integration). From the measured CPU times the same run would take
+       about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its
+       coverage run and the equivalence proof of mutant M33 each take 17 to 21
+       minutes on any number of cores.
    * - ``test-top-trk-small-cross-breathing``
      - Failing test
      - The crossing of ``top-trk-small-cross`` with the drawn breathing of
