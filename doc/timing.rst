@@ -40,23 +40,25 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 198,204
-     - 240,982
+     - 206,473
+     - 244,729
    * - Registers
-     - 50,668
-     - 59,623
+     - 51,090
+     - 60,075
    * - Area in um^2, macros included
-     - 39,559
-     - 62,476
+     - 40,836
+     - 61,432
    * - Macros
-     - 31 (2 x 256x64 RAM, 28 x 128x64 and 1 x 64x64 register files)
-     - 89 (4 x 256x64 RAM, 84 x 128x64 and 1 x 64x64 register files)
+     - 25 (6 x 256x64 and 4 x 256x34 RAM, 14 x 128x64 and 1 x 64x64
+       register files)
+     - 63 (14 x 256x64 and 16 x 256x34 RAM, 32 x 128x64 and 1 x 64x64
+       register files)
    * - Shortest period by the layout estimate
-     - 1,113 ps
-     - 1,157 ps
+     - 970 ps
+     - 1,065 ps
    * - Worst setup slack at 1,666 ps
-     - +89 ps
-     - +252 ps
+     - +364 ps
+     - +166 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
@@ -71,11 +73,12 @@ Worst paths
 The worst paths start at the port budgets. A write of 0 to ``CTRL.ENABLE``
 in the start cycle cancels the run start, so the address and write decode of
 ``brk_regs`` gates ``run_start`` in the same cycle, and ``run_start`` loads
-the start state of every unit. In the runs of the Results table, the worst
-endpoint of both builds was the timeline age of ``brk_ingest`` on that path
-(+89 ps in the small build, +252 ps in the large one), and in the large build
-the hop-end capture from ``adc_tx_index`` into the per-hop settings of
-``brk_track`` followed at +252 ps.
+the start state of every unit. On the RTL of commit ``d4d0f8e``, before the
+clutter stores moved to one-port RAM and before the run-start change below,
+the worst endpoint of both builds was the timeline age of ``brk_ingest`` on
+that path (+89 ps in the small build, +252 ps in the large one), and in the
+large build the hop-end capture from ``adc_tx_index`` into the per-hop
+settings of ``brk_track`` followed at +252 ps.
 
 A start that waits for ``BUSY`` takes effect in the cycle in which
 ``pipeline_busy`` falls, so the OR of the units' busy flags reaches
@@ -83,8 +86,9 @@ A start that waits for ``BUSY`` takes effect in the cycle in which
 it. It also reaches the RUNNING and START_PENDING bits of ``s_apb_prdata``
 and the load enable of the active set. The selection of ``CTRL`` for a write
 is registered in the setup phase, which takes the address compare off
-``run_start``. The Results table was measured before this change. Both builds
-were synthesized again from the tree just before it and with it, as below.
+``run_start``. The Results table was measured with this change, on the
+RTL of this release. Both builds were also synthesized from the tree just
+before the change, as below.
 With the change, the worst endpoint of the small build is the active set of
 ``brk_regs``, reached from the APB address through the shadow write, and that
 of the large build is the phase of ``brk_track``, reached from ``s_apb_psel``
