@@ -1614,5 +1614,9 @@ of its make call to its end (``== all phases took``). In it 171 of the 172
 tests passed and the one listed failing test failed as listed, the 34 mutants
 and the TX1 correction test bug were killed or proved equivalent, every proof
 task passed, and 122 of the 123 coverage runs passed. The coverage model of
-``feat_code`` did not find the RTL include folder. That run was mended and passed alone
-(``make cov-run-feat_code``). The 2-core figure above is an estimate only.
+``feat_code`` did not find the RTL include folder. With that mended, a second
+complete ``.ci/run`` in a fresh clone took 1,412 s (23.5 minutes), with every
+test passing but the one listed failing test, every mutant killed or proved
+equivalent, every proof task passing and all 123 coverage runs passing, while
+the synthesis of both builds ran beside it for its first ten minutes. The
+2-core figure above is an estimate only.

@@ -24,10 +24,12 @@ s_apb ──► registers: shadow and active sets, status, counters             
   restarted sequence.
 - Radix-2² single-path delay feedback FFTs with convergent rounding, a
   two-for-one real range FFT, exponential clutter filter (alpha 2^-4 to
-  2^-10), 56-bit hop power.
+  2^-10) and 56-bit hop power, with the background, channel vectors and hop
+  power in one-port SRAM macros.
 - Smallest-of CA-CFAR tracker with a minimum range, up to two angles per
   range peak, gated nearest association, birth and death counts, manual slots
-  and held slots; per-slot generation numbers.
+  and held slots, and a bound on how long a slot may stay shadowed by a
+  stronger occupant; per-slot generation numbers.
 - Beamformer with centre-referenced steering and the TX1 phase correction by
   each slot's Doppler centroid.
 - Block-floating-point STFT with each column scaled from its windowed
@@ -40,36 +42,52 @@ s_apb ──► registers: shadow and active sets, status, counters             
 - APB4 registers with shadow sets applied at hop boundaries and reset values
   at the detection operating point, so that software that sets only the
   enables gets the measured detection figures. AXI4-Stream record and column
-  streams drop whole items instead of stalling. One interrupt.
+  streams drop whole items instead of stalling, at entry cycles that the
+  specification gives. One interrupt.
 
 ## Measured results
+
+The figures were measured on the RTL of this release unless a row names an
+earlier commit.
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner | +89 ps | +252 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 198,204 (31 macros) | 240,982 (89 macros) | | same |
-| Registers | 50,668 | 59,623 | | same |
-| Area, macros included | 39,559 um² | 62,476 um² | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner | +364 ps | +166 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 206,473 (25 macros) | 244,729 (63 macros) | | same |
+| Registers | 51,090 | 60,075 | | same |
+| Area, macros included | 40,836 um² | 61,432 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
-| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
-| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners, routed netlist proved equal to the RTL | 8 of 9 units pass (12 layouts), `brk_clutter` fails routing | 8 of 9 units pass (13 layouts), `brk_clutter` fails routing | every unit | `make pnr`, `make pnr-report` |
-| Worst layout slack of the passing units, WC setup and BC hold | +34.9 ps and +21.0 ps | +14.1 ps and +20.4 ps | 0 or more | same |
-| RTL line and branch coverage | 99.9% and 99.4% | 97.9% and 97.5% | 90% | `make coverage` |
-| Mutants: 30 one-line RTL faults drawn across the units | 25 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
-| Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 8 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
-| Falls alarmed, evaluation set (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
-| False alarms per 50 non-fall activities, evaluation set (see below) | 1.7 (2 in 60) | 10.7 (9 in 42) | at most 1 | `make detect` |
+| Synthesized netlist from unknown values, RTL of commit d4d0f8e | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
+| Layout of `brk_clutter`: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners, routed netlist proved equal to the RTL | passes, WC setup +207.1 ps, BC hold +22.5 ps | passes, WC setup +346.7 ps, BC hold +15.4 ps | every unit | `make pnr-unit UNIT=brk_clutter`, `make pnr-report` |
+| Layouts of the other eight units, same checks, RTL of commits 574cc6d and d4d0f8e | 8 of 8 pass (12 layouts), worst WC setup +34.9 ps, BC hold +21.0 ps | 8 of 8 pass (13 layouts), worst WC setup +14.1 ps, BC hold +20.4 ps | every unit | `make pnr`, `make pnr-report` |
+| RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.8% | 90% | `make check` (or `make coverage`) |
+| Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
+| Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
+| Falls alarmed, evaluation set, earlier breathing of the plant (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
+| False alarms per 50 non-fall activities, same set (see below) | 1.7 (2 in 60) | 10.7 (9 in 42) | at most 1 | `make detect` |
+| Time of `.ci/run` on 8 cores | 23.5 minutes, both builds | | half an hour | `.ci/run` |
 
 Timing details are in `doc/timing.rst`. The detection figures come from all
 146 scenarios of the evaluation set, run once after the second choice of reset
 values, with every register but `TRACK_EN` at reset (`doc/verification.rst`,
-Detection figures). The false-alarm target is missed in both builds after two
-attempts. Each build is past 40,000 cells, so `make pnr` lays it out unit by
+Detection figures). They were measured while the plant's bodies breathed along
+their heading. The bodies now breathe along the torso normal with a rate and
+depth drawn per body, which changes the scenario sets, and `make detect` has
+not been run since. The false-alarm target is missed in both builds after two
+attempts at the reset values, and the decision rules themselves are not yet
+changed. Each build is past 40,000 cells, so `make pnr` lays it out unit by
 unit from one `pnr/config.mk` and one `syn/constraints.sdc`, and units past
-40,000 cells in pieces along their own submodules (`doc/layout.rst`).
-`doc/known_issues.rst` lists the misses and every other open item.
+40,000 cells in pieces along their own submodules (`doc/layout.rst`). Since
+those layouts, `brk_track` gained the shadow limit, `brk_regs` the run-start
+and status changes and `brk_event` a drop count, so their layouts are of the
+earlier RTL.
+
+This is not yet release 1.0. `doc/known_issues.rst` lists the missed
+false-alarm target, the failing crossing case with drawn breathing and every
+other open item, and the layouts and gate-level runs of all units have not
+been repeated on one commit.
 
 ## Documents
 
@@ -89,14 +107,18 @@ unit from one `pnr/config.mk` and one `syn/constraints.sdc`, and units past
 
 ## Running
 
-`make lint test elab` is the test command: Verilator and slang lint of both
-builds, every unit and top-level test (bit-exact against the Python model in
-`dv/model`, with the plant in `dv/plant` writing the ADC files), and the
-synthesis read of the whole design for latches, loops and undriven or
-multiply driven nets. `make mutants`, `make formal` and `make coverage` run
-the mutants, the proofs and the coverage measurement. `.ci/run` installs the
-Python packages it needs and runs all of them. Outside CI, `make synth-small`
-and `make synth-large` synthesize each build, `make pnr` lays out the units,
-`make gls-small` and `make gls-large` run a synthesized netlist, and `make
-detect` and `make model-full-length` run full-length scenarios through the
-model. The steps and the tools behind them are listed in `tools/README.rst`.
+`make check lint elab` is the test command: every unit and top-level test
+once in the simulator (bit-exact against the Python model in `dv/model`, with
+the plant in `dv/plant` writing the ADC files) together with the Verilator
+coverage run of each test that coverage takes and the coverage report, the
+Verilator and slang lint of both builds, and the synthesis read of the whole
+design for latches, loops and undriven or multiply driven nets. `make test`
+and `make coverage` run the tests and the coverage alone. `make mutants` and
+`make formal` run the mutants and the proofs. `.ci/run` installs the Python
+packages it needs and runs all of them in one make call with a job slot per
+core (`make -k -j$(nproc) mutants formal check lint elab`). Outside CI, `make
+synth-small` and `make synth-large` synthesize each build, `make pnr` lays out
+the units, `make gls-small` and `make gls-large` run a synthesized netlist,
+and `make detect` and `make model-full-length` run full-length scenarios
+through the model. The steps and the tools behind them are listed in
+`tools/README.rst`.
