@@ -14,12 +14,27 @@ RAMPS_PER_HOP = {"small": 16, "large": 32}
 SPACING = {"small": 2400, "large": 2800}
 FIRST_STROBE = 64
 
+# Earlier breathing of the plant, which these cases keep
+EARLIER_BREATHING = {"breathing": 0.008, "breath_rate": 15.0, "breath_phase": 0.0, "breath_axis": "heading"}
+
+
+def with_earlier_breathing(body):
+    """The body with the earlier breathing options placed after its heading."""
+    pinned = {}
+    for key, value in body.items():
+        pinned[key] = value
+        if key == "heading":
+            pinned.update(EARLIER_BREATHING)
+    return pinned
+
+
 WALKERS = [
     {"name": "resident", "position": [0.0, 1.6], "heading": 80,
      "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.8}]},
     {"name": "visitor", "position": [-0.6, 3.0], "heading": 250,
      "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 1.1}]},
 ]
+WALKERS = [with_earlier_breathing(body) for body in WALKERS]
 
 LARGE_OCCUPANTS = [
     {"name": "resident", "position": [0.3, 2.2], "heading": 60,
@@ -28,6 +43,7 @@ LARGE_OCCUPANTS = [
      "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.6}]},
     {"name": "sleeper", "position": [1.8, 3.0], "pose": "bed", "heading": 90},
 ]
+LARGE_OCCUPANTS = [with_earlier_breathing(body) for body in LARGE_OCCUPANTS]
 
 
 def position(build, ramp, offset):
@@ -52,10 +68,8 @@ def stall_windows(rng, build, hops, long_hops, count):
     return windows
 
 
-def stall_case(build, seed, hops, evt_long, spec_long, windows):
-    """Occupants in manual slots, and random stall windows on both sinks."""
-    rng = random.Random(seed)
-    case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build]}
+def add_occupants(case, build):
+    """Walkers in the small build, three occupants and five manual slots in the large one."""
     if build == "small":
         case["scene"] = {"room": "bathroom", "bodies": WALKERS}
         case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 4}]
@@ -68,6 +82,13 @@ def stall_case(build, seed, hops, evt_long, spec_long, windows):
             {"name": f"SLOT_CFG{slot}",
              "value": {"manual": 1, "range_start": start, "span": span, "angle": angle}}
             for slot, (start, span, angle) in enumerate(extra, start=3)]
+
+
+def stall_case(build, seed, hops, evt_long, spec_long, windows):
+    """Occupants in manual slots, and random stall windows on both sinks."""
+    rng = random.Random(seed)
+    case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build]}
+    add_occupants(case, build)
     case["flags"] = {
         "evt_backpressure": "random",
         "spec_backpressure": "random",
@@ -80,6 +101,7 @@ def stall_case(build, seed, hops, evt_long, spec_long, windows):
 FALLER = {"name": "faller", "position": [0.2, 1.4], "heading": 90,
           "activities": [{"kind": "fall", "start": -0.985, "duration": 1.0,
                           "direction": "forward"}]}
+FALLER = with_earlier_breathing(FALLER)
 
 # Thresholds set for the plant, as in the fall tests
 PLANT_SETTINGS = [
@@ -390,6 +412,7 @@ def alarm_case(build, seed, hops, per_hop):
     faller = {"name": "faller", "position": [0.1, 1.3], "heading": 90,
               "activities": [{"kind": "fall", "start": -0.977, "duration": 1.0,
                               "direction": "forward"}]}
+    faller = with_earlier_breathing(faller)
     bodies = [faller, WALKERS[0]] if build == "small" else [faller] + LARGE_OCCUPANTS[1:]
     case = {"build": build, "seed": seed, "hops": hops, "spacing": SPACING[build],
             "scene": {"room": "bathroom" if build == "small" else "bedroom", "bodies": bodies},
@@ -518,18 +541,7 @@ def edge_case(build, seed, spacing):
     first_probe = max(fill.values())
     hops = first_probe + 8
     case = {"build": build, "seed": seed, "hops": hops, "spacing": spacing, "tol": 16}
-    if build == "small":
-        case["scene"] = {"room": "bathroom", "bodies": WALKERS}
-        case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 4}]
-    else:
-        case["scene"] = {"room": "bedroom", "bodies": LARGE_OCCUPANTS}
-        case["auto_slots"] = [{"slot": 0, "body": 0, "span": 6}, {"slot": 1, "body": 1, "span": 8},
-                              {"slot": 2, "body": 2, "span": 8}]
-        extra = [(20, 4, 0), (140, 8, -3), (200, 8, 1), (60, 8, 3), (250, 8, -4)]
-        case["registers"] = [
-            {"name": f"SLOT_CFG{slot}",
-             "value": {"manual": 1, "range_start": start, "span": span, "angle": angle}}
-            for slot, (start, span, angle) in enumerate(extra, start=3)]
+    add_occupants(case, build)
     end = hop_end(build, spacing, 0, hops - 1) - ramps * spacing // 2
     case["flags"] = {"paced": True}
     for sink in ("evt", "spec"):
