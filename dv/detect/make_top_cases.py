@@ -11,6 +11,9 @@ sys.path.insert(0, str(HERE))
 from make_sets import SEEDS, make_set  # noqa: E402
 from scenario import Build, ShadowSet, address  # noqa: E402
 
+sys.path.insert(0, str(HERE.parent / "plant"))
+from body import with_earlier_breathing  # noqa: E402
+
 CASES = HERE.parent / "tests" / "cases"
 
 # Scenario, the activity whose end the run straddles, and the case name
@@ -29,12 +32,19 @@ def track_enabled(build):
     return ShadowSet(Build(build)).words[address("TRACK")] | 1
 
 
+def earlier_breathing(scene):
+    """The scene with every breathing body kept at the earlier breathing of these cases."""
+    bodies = [body if body.get("breathing") == 0.0 else with_earlier_breathing(body)
+              for body in scene["bodies"]]
+    return dict(scene, bodies=bodies)
+
+
 def cut(spec, activity):
     """The scene from shortly before the end of one activity, with a short stillness timer."""
     subject = spec["subject"] if spec["subject"] is not None else 0
     step = spec["scene"]["bodies"][subject]["activities"][activity]
-    scene = dict(spec["scene"], start_time=round(step["start"] + step["duration"]
-                                                 - LEAD_SECONDS, 4))
+    scene = dict(earlier_breathing(spec["scene"]), start_time=round(step["start"] + step["duration"]
+                                                                    - LEAD_SECONDS, 4))
     return {"build": spec["build"], "seed": spec["seed"], "hops": HOPS, "scene": scene,
             "registers": [{"name": "TRACK", "value": track_enabled(spec["build"])},
                           {"name": "STILL_HOPS", "value": 2}]}
@@ -43,8 +53,8 @@ def cut(spec, activity):
 def enables_only(spec):
     """A fall beside a walker, with every register but the enables at reset and real timing."""
     step = spec["scene"]["bodies"][0]["activities"][1]
-    scene = dict(spec["scene"], start_time=round(step["start"] + step["duration"]
-                                                 - LEAD_SECONDS, 4))
+    scene = dict(earlier_breathing(spec["scene"]), start_time=round(step["start"] + step["duration"]
+                                                                    - LEAD_SECONDS, 4))
     return {"build": "small", "seed": spec["seed"], "hops": 16, "spacing": 120000, "tol": 64,
             "interval": 30, "scene": scene,
             "registers": [{"name": "TRACK", "value": track_enabled("small")}]}

@@ -85,6 +85,19 @@ POSES = {"stand": with_normal(STANDING), "sit": with_normal(SITTING),
 BREATH_RATES = (10.0, 24.0)
 BREATH_DEPTHS = (0.002, 0.008)
 
+# Earlier breathing, which the cases written before the torso normal keep
+EARLIER_BREATHING = {"breathing": 0.008, "breath_rate": 15.0, "breath_phase": 0.0, "breath_axis": "heading"}
+
+
+def with_earlier_breathing(body):
+    """The body with the earlier breathing options placed after its heading."""
+    pinned = {}
+    for key, value in body.items():
+        pinned[key] = value
+        if key == "heading":
+            pinned.update(EARLIER_BREATHING)
+    return pinned
+
 
 def smooth(fraction):
     fraction = min(max(fraction, 0.0), 1.0)

@@ -10,23 +10,12 @@ from pathlib import Path
 CASES = Path(__file__).resolve().parent / "cases"
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from fifo import COLUMN_DELAY, RECORD_DELAY, Sink, run_fifo  # noqa: E402
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "plant"))
+from body import with_earlier_breathing  # noqa: E402
 RAMPS_PER_HOP = {"small": 16, "large": 32}
 SPACING = {"small": 2400, "large": 2800}
 FIRST_STROBE = 64
-
-# Earlier breathing of the plant, which these cases keep
-EARLIER_BREATHING = {"breathing": 0.008, "breath_rate": 15.0, "breath_phase": 0.0, "breath_axis": "heading"}
-
-
-def with_earlier_breathing(body):
-    """The body with the earlier breathing options placed after its heading."""
-    pinned = {}
-    for key, value in body.items():
-        pinned[key] = value
-        if key == "heading":
-            pinned.update(EARLIER_BREATHING)
-    return pinned
-
 
 WALKERS = [
     {"name": "resident", "position": [0.0, 1.6], "heading": 80,
