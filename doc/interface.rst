@@ -554,7 +554,8 @@ Each strobe is handled in its own cycle as follows.
 #. If the strobe lies in the window of the oldest unresolved slot k, and slot
    k has not yet seen a strobe, then with TX index k mod NUM_TX the strobe is
    accepted and acquisition of slot k begins. With another TX index slot k
-   becomes a gap (WRONG_TX) and no acquisition begins.
+   becomes a gap (WRONG_TX), no acquisition begins, and the strobe then takes
+   part in re-anchoring as a stray strobe does. It is not counted as EARLY.
 #. Otherwise the strobe is stray (EARLY) and takes part in re-anchoring.
 
 A slot whose window closes (the cycle after E(k) + TOL) without a strobe
@@ -585,18 +586,30 @@ cycle.
 Re-anchoring
 ~~~~~~~~~~~~
 
-Stray strobes that follow each other at the ramp spacing form a run. A stray
-strobe at cycle u with TX index x extends the run whose last strobe was at
-cycle u' with TX index x' when |u - (u' + SP)| <= TOL and x = (x' + 1) mod
-NUM_TX. Any other stray strobe starts a new run of length 1, and an accepted
-strobe ends the run. When a run reaches the length given by ``REANCHOR``, the
-timeline re-anchors on its last strobe: if the TX index of the oldest
-unresolved slot k matches, slot k accepts the strobe; otherwise slot k becomes
-a gap (REANCHOR) and slot k+1 accepts it. Expected times then follow from this
-strobe. The re-anchoring strobe is itself stray, so it counts as EARLY as well
-as REANCHOR. Slots skipped while the front end was off the timeline were
-already gaps (MISSING), so later chirps keep their slow-time positions.
-Strobes in the cycle in which the run starts are ignored.
+Stray strobes and wrong-TX strobes (those that made their slot a WRONG_TX
+gap) that follow each other at the ramp spacing form a run. Such a strobe at
+cycle u with TX index x extends the run whose last strobe was at cycle u' with
+TX index x' when |u - (u' + SP)| <= TOL and x = (x' + 1) mod NUM_TX. Only the
+latest run is kept. A stray or wrong-TX strobe that does not extend it starts
+a new run of length 1 in its place, and an accepted strobe ends the run.
+
+When a run reaches the length given by ``REANCHOR``, the timeline re-anchors
+on its last strobe. The re-anchoring applies to the oldest unresolved slot k
+after the strobe's own WRONG_TX gap, if it made one, so for a wrong-TX strobe
+in the window of slot j it is slot j+1. If the TX index of slot k matches,
+slot k accepts the strobe; otherwise slot k becomes a gap (REANCHOR) and slot
+k+1 accepts it. Expected times then follow from this strobe. A stray
+re-anchoring strobe counts as EARLY as well as REANCHOR, and a wrong-TX one
+as WRONG_TX and REANCHOR. No re-anchoring takes place in a cycle in which
+the queue limit holds (see Below the minimum spacing).
+
+Slots skipped while the front end was off the timeline were already gaps
+(MISSING or WRONG_TX), so later chirps keep their slow-time positions. A front
+end that restarts its TX sequence on the ramp grid, so that every strobe
+comes in a window with the other TX index, is therefore re-acquired on the
+REANCHOR-th strobe of its new sequence. Each of these strobes leaves a
+WRONG_TX gap in the slot whose window it fell in, and the next slot accepts
+the last of them. Strobes in the cycle in which the run starts are ignored.
 
 Gaps
 ~~~~
@@ -1342,11 +1355,27 @@ A chirp admitted in cycle a reads its bank in cycles a + 1 to a + 2N, so the
 bank is busy until cycle a + 2N and free from a + 2N + 1. The chirp's last
 channel vector is written in cycle a + 4N + K_CLUT - 2.
 
-*Queue limit.* While eight or more slots resolved before cycle t have not been
-issued before cycle t, no window opens and no re-anchoring takes place in
-cycle t. A window held in this way opens in the first cycle in which the limit
-no longer holds. It still closes in cycle E(k) + TOL + 1, or in the cycle after
-it opens if that is later, and strobes before it opens are EARLY.
+*Queue limit.* No window opens and no re-anchoring takes place in cycle t
+while either of these holds:
+
+* eight or more slots resolved before cycle t have not been issued before
+  cycle t,
+* five or more slow-time samples whose last ramp was resolved before cycle t
+  have not started in the beamformer before cycle t (b(m) >= t, see
+  Beamformer).
+
+A window held in this way opens in the first cycle in which neither of them
+holds. It still closes in cycle E(k) + TOL + 1, or in the cycle after it
+opens if that is later, and strobes before it opens are EARLY.
+
+The sample count keeps the beamformer's queue of eight samples from
+overflowing. While the timeline is held, only the acquiring slot and a window
+that is already open can still resolve. Counting from the last cycle that is
+not held, at most four consecutive slots therefore resolve before the count
+falls below five again: four samples in the small build, two in the large
+build. No more than eight samples ever wait for the beamformer, so a sample
+never reaches a full queue. At or above the minimum spacing neither count
+reaches its limit.
 
 *Beamformer.* Each slot reaches the beamformer in cycle d. For a complete chirp
 admitted in cycle a, d = a + 4N + K_CLUT - 1. For a gap issued in cycle i,
@@ -1412,10 +1441,10 @@ in cycle X(h) + 3 if the record FIFO is empty. The hop is late when
 X(h) > T_end(h) + L_DEC - 3. Its records then carry the late flag and LATE
 is set.
 
-These rules hold while each hop's swap comes before the next hop-end event,
-the beamformer's queue of eight samples does not overflow and fewer than 128
-slow-time samples have been issued and not yet released, because a release
-names its sample by the hop number modulo 8 and the sample index.
+These rules hold while each hop's swap comes before the next hop-end event
+and fewer than 128 slow-time samples have been issued and not yet released,
+because a release names its sample by the hop number modulo 8 and the sample
+index.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
