@@ -35,6 +35,7 @@ module brk_bf #(
     output wire [                          `BRK_HOP_W-1:0] hop_hop,
     output wire [                         `BRK_CLIP_W-1:0] hop_clip,
     output wire [     `BRK_SLOT_INFO_BUS_W(NUM_SLOTS)-1:0] slot_info,
+    output wire                                            sample_started,
     output wire                                            busy
 );
 
@@ -210,6 +211,7 @@ module brk_bf #(
       (((state_reg == ST_IDLE) && !need_swap_reg) ||
        ((state_reg == ST_SWAP) && swap_req_reg && swap_ack));
   assign queue_pop = sample_start;
+  assign sample_started = sample_start;
   assign sample_running = (state_reg == ST_RUN) || (state_reg == ST_DRAIN);
   assign sample_end = (state_reg == ST_DRAIN) && state_done_valid && (state_done_slot == LAST_SLOT);
 

@@ -118,8 +118,8 @@ module brk_bf_checker #(
 
   // Sample queue
   a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) queue_push && queue_full |-> queue_pop)
-  else $error("slow-time sample queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start) queue_push |-> !queue_full)
+  else $error("slow-time sample pushed into a full queue");
 
   a_queue_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) queue_pop |-> !queue_empty)
@@ -209,7 +209,7 @@ bind brk_bf brk_bf_checker #(
     .sample_running(sample_running),
     .cur_gap       (cur_gap_reg),
     .queue_push    (sample_push),
-    .queue_full    (u_queue.full),
+    .queue_full    (u_queue.count_reg == QUEUE_DEPTH),
     .queue_pop     (queue_pop),
     .queue_empty   (queue_empty),
     .slot_fill     (slot_fill)

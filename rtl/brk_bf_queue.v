@@ -21,33 +21,30 @@ module brk_bf_queue #(
   reg  [PTR_W-1:0] read_ptr_reg;
   reg  [  PTR_W:0] count_reg;
 
-  wire             full;
-  wire             do_push;
   wire             do_pop;
 
-  // Drop a push into a full queue unless the head leaves in the same cycle
-  assign do_pop  = pop & ~empty;
-  assign do_push = push & (~full | do_pop);
-  assign empty   = count_reg == {(PTR_W + 1) {1'b0}};
-  assign full    = count_reg == DEPTH[PTR_W:0];
-  assign head    = entry_reg[read_ptr_reg];
+  // Status of the queue
+  assign do_pop = pop & ~empty;
+  assign empty  = count_reg == {(PTR_W + 1) {1'b0}};
+  assign head   = entry_reg[read_ptr_reg];
 
-  // Pointers and count
+  // Pointers and count. Every push is taken, because the ingest timeline
+  // holds its windows back before the queue can fill.
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       write_ptr_reg <= {PTR_W{1'b0}};
       read_ptr_reg  <= {PTR_W{1'b0}};
       count_reg     <= {(PTR_W + 1) {1'b0}};
     end else begin
-      if (do_push) begin
+      if (push) begin
         write_ptr_reg <= write_ptr_reg + 1'b1;
       end
       if (do_pop) begin
         read_ptr_reg <= read_ptr_reg + 1'b1;
       end
-      if (do_push && !do_pop) begin
+      if (push && !do_pop) begin
         count_reg <= count_reg + 1'b1;
-      end else if (do_pop && !do_push) begin
+      end else if (do_pop && !push) begin
         count_reg <= count_reg - 1'b1;
       end
     end
@@ -55,7 +52,7 @@ module brk_bf_queue #(
 
   // Entries
   always @(posedge clk) begin
-    if (do_push) begin
+    if (push) begin
       entry_reg[write_ptr_reg] <= push_data;
     end
   end

@@ -35,6 +35,7 @@ module brk_ingest #(
     input  wire                                 cv_release,
     input  wire [            `BRK_CV_TAG_W-1:0] cv_release_tag,
     input  wire [                          1:0] hp_bank_busy,
+    input  wire                                 bf_sample_start,
     output wire [           `BRK_ING_ERR_W-1:0] ingest_err,
     output wire                                 busy
 );
@@ -97,6 +98,7 @@ module brk_ingest #(
       .chirp_cfg       (chirp_cfg),
       .bank_busy       (bank_busy),
       .congested       (congested),
+      .bf_sample_start (bf_sample_start),
       .acq_write       (acq_write),
       .acq_write_bank  (acq_write_bank),
       .acq_write_addr  (acq_write_addr),

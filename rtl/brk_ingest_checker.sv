@@ -28,7 +28,13 @@ module brk_ingest_checker #(
     input wire                   acq_bank,
     input wire                   ram_rd_en,
     input wire                   ram_rd_bank,
-    input wire [            1:0] bank_busy
+    input wire [            1:0] bank_busy,
+    input wire                   bf_sample_start,
+    input wire [            3:0] samples_waiting,
+    input wire                   hold,
+    input wire                   window_open,
+    input wire                   reanchor,
+    input wire                   age_saturated
 );
 
   `include "brk_defs.vh"
@@ -42,6 +48,7 @@ module brk_ingest_checker #(
   always_ff @(posedge clk) in_reset <= !rst_n;
 
   localparam QUEUE_DEPTH = 16;
+  localparam BF_QUEUE_DEPTH = 8;
 
   // Count read-out points from the first point of frame 0
   logic [LOG2_N:0] point_count;
@@ -170,6 +177,25 @@ module brk_ingest_checker #(
       (hop_evt_valid && hop_evt_start) == run_start)
   else $error("start event not in the cycle of run_start");
 
+  // Samples waiting for the beamformer
+  a_bf_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) samples_waiting <= BF_QUEUE_DEPTH)
+  else $error("%0d slow-time samples wait for the beamformer", samples_waiting);
+
+  a_bf_start_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      bf_sample_start |-> samples_waiting != 4'd0)
+  else $error("beamformer started a sample that the timeline never resolved");
+
+  a_hold_windows :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) hold |-> !window_open && !reanchor)
+  else $error("window opened or timeline re-anchored while held");
+
+  // Ages stay below saturation, since no hold lasts 2^21 cycles
+  a_age_room :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !age_saturated)
+  else $error("window age saturated");
+
   // A stopped run resolves no slot, so the queue only drains
   a_resolve_running :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) (rec_valid != 4'b0000) |-> $past(
@@ -184,26 +210,32 @@ bind brk_ingest brk_ingest_checker #(
     .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
     .NUM_SLOTS       (NUM_SLOTS)
 ) u_ingest_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run           (run),
-    .run_start     (run_start),
-    .rd_valid      (rd_valid),
-    .rd_first      (rd_first),
-    .rd_frame      (rd_frame),
-    .rd_last       (rd_last),
-    .desc_valid    (desc_valid),
-    .desc_data     (desc_data),
-    .hop_evt_valid (hop_evt_valid),
-    .hop_evt_start (hop_evt_start),
-    .cfg_load      (cfg_load),
-    .queue_count   (u_desc.count_reg),
-    .rec_valid     (rec_valid),
-    .acq_write     (u_acq.write_reg),
-    .acq_write_bank(u_acq.write_bank_reg),
-    .acq_active    (u_timeline.acq_active_reg),
-    .acq_bank      (u_timeline.acq_bank_reg),
-    .ram_rd_en     (ram_rd_en),
-    .ram_rd_bank   (ram_rd_bank),
-    .bank_busy     (bank_busy)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run            (run),
+    .run_start      (run_start),
+    .rd_valid       (rd_valid),
+    .rd_first       (rd_first),
+    .rd_frame       (rd_frame),
+    .rd_last        (rd_last),
+    .desc_valid     (desc_valid),
+    .desc_data      (desc_data),
+    .hop_evt_valid  (hop_evt_valid),
+    .hop_evt_start  (hop_evt_start),
+    .cfg_load       (cfg_load),
+    .queue_count    (u_desc.count_reg),
+    .rec_valid      (rec_valid),
+    .acq_write      (u_acq.write_reg),
+    .acq_write_bank (u_acq.write_bank_reg),
+    .acq_active     (u_timeline.acq_active_reg),
+    .acq_bank       (u_timeline.acq_bank_reg),
+    .ram_rd_en      (ram_rd_en),
+    .ram_rd_bank    (ram_rd_bank),
+    .bank_busy      (bank_busy),
+    .bf_sample_start(bf_sample_start),
+    .samples_waiting(u_timeline.samples_waiting),
+    .hold           (u_timeline.hold),
+    .window_open    (u_timeline.open),
+    .reanchor       (u_timeline.reanchor),
+    .age_saturated  (u_timeline.age_saturated)
 );

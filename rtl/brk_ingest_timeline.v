@@ -17,6 +17,7 @@ module brk_ingest_timeline #(
     input  wire [        `BRK_CHIRP_CFG_W-1:0] chirp_cfg,
     input  wire [                         1:0] bank_busy,
     input  wire                                congested,
+    input  wire                                bf_sample_start,
     output wire                                acq_write,
     output wire                                acq_write_bank,
     output wire [$clog2(SAMPLES_PER_RAMP)-1:0] acq_write_addr,
@@ -44,7 +45,8 @@ module brk_ingest_timeline #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
-  localparam AGE_W = 22;
+  // Ages reach RAMP_SPACING + RAMP_TOL + 1, past 2^20, so they saturate at 2^21
+  localparam AGE_W = 23;
   localparam RAMP_W = 5;
   localparam [RAMP_W-1:0] LAST_RAMP = RAMPS_PER_HOP - 1;
   localparam [RAMP_W-1:0] LAST_RAMP_M1 = RAMPS_PER_HOP - 2;
@@ -52,6 +54,7 @@ module brk_ingest_timeline #(
   localparam [RAMP_W:0] RAMPS_PER_HOP_W = RAMPS_PER_HOP;
   localparam [LOG2_N-1:0] LAST_SAMPLE = {LOG2_N{1'b1}};
   localparam [3:0] RUN_MAX = 4'd15;
+  localparam [3:0] SAMPLE_LIMIT = 4'd5;
   localparam signed [AGE_W-1:0] AGE_ONE = 1;
   localparam signed [AGE_W-1:0] AGE_ZERO = 0;
 
@@ -95,6 +98,10 @@ module brk_ingest_timeline #(
   reg                           stray_low_reg;
   reg                           stray_high_reg;
 
+  // Slow-time samples resolved and not yet started in the beamformer
+  reg        [             3:0] samples_waiting_reg;
+  reg        [             2:0] samples_new_reg;
+
   // Slot results
   reg                           tx0_gap_reg;
   reg        [             3:0] rec_valid_reg;
@@ -121,10 +128,19 @@ module brk_ingest_timeline #(
       open_m1_reg  <= AGE_ZERO;
       close_m1_reg <= AGE_ZERO;
     end else begin
-      open_m1_reg  <= $signed({2'b00, spacing} + {{(AGE_W - CC_TOL_W) {1'b1}}, ~tolerance});
-      close_m1_reg <= $signed({2'b00, spacing} + {{(AGE_W - CC_TOL_W) {1'b0}}, tolerance});
+      open_m1_reg <= $signed(
+          {{(AGE_W - CC_SPACING_W) {1'b0}}, spacing} + {{(AGE_W - CC_TOL_W) {1'b1}}, ~tolerance}
+      );
+      close_m1_reg <= $signed(
+          {{(AGE_W - CC_SPACING_W) {1'b0}}, spacing} + {{(AGE_W - CC_TOL_W) {1'b0}}, tolerance}
+      );
     end
   end
+
+  // Hold the windows while the beamformer's queue could fill
+  wire [3:0] samples_waiting = samples_waiting_reg + {1'b0, samples_new_reg};
+  wire sample_limit = samples_waiting >= SAMPLE_LIMIT;
+  wire hold = congested | sample_limit;
 
   // Classify this cycle's events
   wire timeline_reset = ~run | run_start;
@@ -138,7 +154,7 @@ module brk_ingest_timeline #(
   wire acq_live = acq_active_reg & ~complete;
 
   wire close = active & win_open_reg & ge_close_reg;
-  wire open = active & anchored_reg & ~win_open_reg & ge_open_reg & ~congested;
+  wire open = active & anchored_reg & ~win_open_reg & ge_open_reg & ~hold;
   wire in_window = (win_open_reg & ~ge_close_reg) | open;
 
   wire anchor = strobe & ~anchored_reg & ~adc_tx_index;
@@ -155,11 +171,16 @@ module brk_ingest_timeline #(
   wire tx_match_w = (NUM_TX == 2) ? (adc_tx_index == ramp_w_reg[0]) : ~adc_tx_index;
   wire tx_match_next = (NUM_TX == 2) ? (adc_tx_index != ramp_w_reg[0]) : ~adc_tx_index;
   wire expected_tx = (NUM_TX == 2) ? ~last_tx_reg : 1'b0;
+
+  // A wrong-TX strobe joins the stray runs once its own slot is a gap
+  wire wrong_tx = window_strobe & ~tx_match_w;
+  wire run_strobe = stray | wrong_tx;
+
   wire extend = stray_low_reg & stray_high_reg & (run_length_reg != 4'd0) &
       (adc_tx_index == expected_tx);
   wire [3:0] run_length_new = extend ? ((run_length_reg == RUN_MAX) ? RUN_MAX :
       run_length_reg + 4'd1) : 4'd1;
-  wire reanchor = stray & (run_length_new >= reanchor_length) & ~congested;
+  wire reanchor = run_strobe & (run_length_new >= reanchor_length) & ~hold;
 
   // Outcomes of the window slot W and the two slots after it
   reg [2:0] outcome_accept;
@@ -172,9 +193,9 @@ module brk_ingest_timeline #(
     outcome_gap    = 2'b00;
     outcome_cause0 = GAP_NONE;
     outcome_cause1 = GAP_NONE;
-    if (close) begin
+    if (close || wrong_tx) begin
       outcome_gap[0] = 1'b1;
-      outcome_cause0 = GAP_MISSING;
+      outcome_cause0 = close ? GAP_MISSING : GAP_WRONG_TX;
       if (reanchor) begin
         if (tx_match_next) begin
           outcome_accept[1] = 1'b1;
@@ -185,12 +206,7 @@ module brk_ingest_timeline #(
         end
       end
     end else if (window_strobe) begin
-      if (tx_match_w) begin
-        outcome_accept[0] = 1'b1;
-      end else begin
-        outcome_gap[0] = 1'b1;
-        outcome_cause0 = GAP_WRONG_TX;
-      end
+      outcome_accept[0] = 1'b1;
     end else if (reanchor) begin
       if (tx_match_w) begin
         outcome_accept[0] = 1'b1;
@@ -311,7 +327,7 @@ module brk_ingest_timeline #(
   wire first_w = (ramp_w_reg == {RAMP_W{1'b0}});
   wire first_w1 = wrap1 & (ramp_next1 == {RAMP_W{1'b0}});
   wire first_w2 = wrap2 & (ramp_next2 == {RAMP_W{1'b0}});
-  wire late_load_w = reanchor & ~close & ~win_open_reg & first_w & hop_w_nonzero_reg;
+  wire late_load_w = reanchor & ~close & ~wrong_tx & ~win_open_reg & first_w & hop_w_nonzero_reg;
   wire late_load_next = reanchor & ((outcome_accept[1] | outcome_gap[1]) & first_w1 |
       outcome_accept[2] & first_w2);
   wire window_load = open & first_w & hop_w_nonzero_reg;
@@ -356,7 +372,8 @@ module brk_ingest_timeline #(
       else ge_close_reg <= 1'b0;
 
       if (open) close_m1_slot_reg <= close_m1_reg;
-      if (!win_open_reg) one_minus_sp_reg <= AGE_ONE - $signed({2'b00, spacing});
+      if (!win_open_reg)
+        one_minus_sp_reg <= AGE_ONE - $signed({{(AGE_W - CC_SPACING_W) {1'b0}}, spacing});
 
       ramp_w_reg <= ramp_w_next;
       if (ramp_w_wrap) begin
@@ -412,7 +429,7 @@ module brk_ingest_timeline #(
       stray_age_reg  <= AGE_ZERO;
       stray_low_reg  <= 1'b0;
       stray_high_reg <= 1'b0;
-    end else if (stray) begin
+    end else if (run_strobe) begin
       run_length_reg <= reanchor ? 4'd0 : run_length_new;
       last_tx_reg    <= adc_tx_index;
       stray_age_reg  <= AGE_ONE;
@@ -423,6 +440,21 @@ module brk_ingest_timeline #(
       if (!stray_saturated) stray_age_reg <= stray_age_reg + AGE_ONE;
       stray_low_reg  <= (stray_age_reg >= open_m1_reg);
       stray_high_reg <= (stray_age_reg < close_m1_reg);
+    end
+  end
+
+  // Count the samples each cycle resolves, by their last ramp
+  wire [3:0] resolved_sample = (NUM_TX == 2) ? (resolved & resolved_tx1) : resolved;
+  wire [2:0] resolved_samples = {2'b00, resolved_sample[0]} + {2'b00, resolved_sample[1]} +
+      {2'b00, resolved_sample[2]} + {2'b00, resolved_sample[3]};
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      samples_waiting_reg <= 4'd0;
+      samples_new_reg     <= 3'd0;
+    end else begin
+      samples_waiting_reg <= samples_waiting - {3'b000, bf_sample_start};
+      samples_new_reg     <= resolved_samples;
     end
   end
 

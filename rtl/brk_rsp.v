@@ -95,6 +95,7 @@ module brk_rsp #(
   wire                   busy_clutter;
   wire                   busy_track;
   wire                   busy_bf;
+  wire                   bf_sample_start;
   wire                   busy_stft;
   wire                   busy_feat;
   wire                   busy_event;
@@ -252,6 +253,7 @@ module brk_rsp #(
       .cv_release      (cv_release),
       .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
+      .bf_sample_start (bf_sample_start),
       .ingest_err      (ingest_err),
       .busy            (busy_ingest)
   );
@@ -382,6 +384,7 @@ module brk_rsp #(
       .hop_hop         (bf_hop_hop),
       .hop_clip        (bf_hop_clip),
       .slot_info       (bf_slot_info),
+      .sample_started  (bf_sample_start),
       .busy            (busy_bf)
   );
 

@@ -76,6 +76,11 @@ module bf_formal #(
   // Start a run only while the beamformer is idle, as the register file does
   always @(*) if (!init_reg && run_start) assume (rst_n && !u_bf.busy);
 
+  // Push no sample into a full queue, as the ingest timeline's sample limit ensures
+  always @(*)
+    if (!init_reg && rst_n && !run_start && u_bf.sample_push)
+      assume (!u_bf.u_queue.count_reg[3]);
+
   // Count the ring writes of the running sample
   reg            active_reg;
   reg [SLOT_W:0] written_reg;

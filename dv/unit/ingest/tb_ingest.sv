@@ -18,7 +18,8 @@ module tb_ingest #(
   localparam int LEGAL_SPACING = 2000;
   localparam int READOUT_DELAY = 9;
   localparam int RELEASE_DELAY = 20;
-  localparam longint CYCLE_BUDGET = 1_000_000;
+  localparam int START_DELAY = 8;
+  localparam longint CYCLE_BUDGET = 4_000_000;
 
   // Clock, reset and cycle count
   logic   clk = 1'b0;
@@ -55,6 +56,7 @@ module tb_ingest #(
   logic                 cv_release = 1'b0;
   logic [ CV_TAG_W-1:0] cv_release_tag = '0;
   logic [          1:0] hp_bank_busy = 2'b00;
+  logic                 bf_sample_start = 1'b0;
   wire  [          8:0] ingest_err;
   wire                  busy;
 
@@ -91,6 +93,7 @@ module tb_ingest #(
       .cv_release      (cv_release),
       .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
+      .bf_sample_start (bf_sample_start),
       .ingest_err      (ingest_err),
       .busy            (busy)
   );
@@ -255,9 +258,9 @@ module tb_ingest #(
     longint              due;
   } release_t;
 
-  bit                  release_hold = 0;
-  logic [CV_TAG_W-1:0] admitted_tags[$];
-  release_t            releases     [$];
+  bit                      release_hold = 0;
+  logic     [CV_TAG_W-1:0] admitted_tags    [$];
+  release_t                releases         [$];
 
   always @(negedge clk) begin
     cv_release <= 1'b0;
@@ -281,6 +284,32 @@ module tb_ingest #(
         releases.push_back(item);
       end
     end
+  end
+
+  // Start each slow-time sample in the beamformer a few cycles after the
+  // descriptor of its last ramp, one a cycle, unless the test holds them
+  bit     start_hold = 0;
+  longint start_due      [$];
+  longint start_cycles   [$];
+
+  always @(negedge clk) begin
+    bf_sample_start <= 1'b0;
+    if (start_due.size() > 0 && cyc >= start_due[0] && !start_hold) begin
+      bf_sample_start <= 1'b1;
+      start_cycles.push_back(cyc);
+      void'(start_due.pop_front());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_valid && desc_data[DESC_TX] == NUM_TX - 1) start_due.push_back(cyc + START_DELAY);
+  end
+
+  // Error pulses of the current scenario, by class
+  longint err_cycles[ING_ERR_W][$];
+
+  always @(posedge clk) begin
+    for (int i = 0; i < ING_ERR_W; i++) if (ingest_err[i]) err_cycles[i].push_back(cyc);
   end
 
   // Expectations of the current scenario
@@ -482,9 +511,10 @@ module tb_ingest #(
     while (cyc < t) @(negedge clk);
   endtask
 
-  task automatic start_run(input int reanchor = 3, input int spacing = SP);
+  task automatic start_run(input int reanchor = 3, input int spacing = SP,
+                           input int tolerance = TOL);
     shadow_spacing  = spacing;
-    shadow_tol      = TOL;
+    shadow_tol      = tolerance;
     shadow_reanchor = reanchor;
     shadow_alpha    = 4;
     expect_cause.delete();
@@ -507,7 +537,9 @@ module tb_ingest #(
     next_hop_event = 0;
     readout_count = 0;
     @(negedge clk);
-    while (busy) @(negedge clk);
+    while (busy || start_due.size() > 0) @(negedge clk);
+    start_cycles.delete();
+    for (int i = 0; i < ING_ERR_W; i++) err_cycles[i].delete();
     admitted_tags.delete();
     releases.delete();
     load_set(1'b1);
@@ -522,7 +554,7 @@ module tb_ingest #(
     @(negedge clk);
     run <= 1'b0;
     @(negedge clk);
-    while (busy) @(negedge clk);
+    while (busy || start_due.size() > 0) @(negedge clk);
     repeat (20) @(negedge clk);
     if (anchored) fail("still anchored after the stop");
     if (desc_count != slots) fail($sformatf("%0d descriptors, expected %0d", desc_count, slots));
@@ -743,12 +775,12 @@ module tb_ingest #(
     schedule(stray_time, 1'b0, N, -1);
     anchor_time = stray_time + distance;
     anchor_slot = 8;
-    anchor_tx = (NUM_TX == 2);
+    anchor_tx   = (NUM_TX == 2);
     if (!agree) begin
       schedule(anchor_time, (NUM_TX == 2), N, -1);
       anchor_time += LEGAL_SPACING;
       anchor_slot = 9;
-      anchor_tx = 1'b0;
+      anchor_tx   = 1'b0;
     end
 
     // Schedule the re-anchoring strobe and three more at the spacing
@@ -774,6 +806,119 @@ module tb_ingest #(
     stop_run($sformatf("stray strobes %0d apart", distance), slots);
   endtask
 
+  // After a missing slot the front end restarts its TX sequence on the ramp
+  // grid, so each strobe lands in a window with the other TX index
+  task automatic scenario_tx_restart();
+    longint t0;
+    int     slots;
+    $display("[%0d] TX sequence restarted on the ramp grid", cyc);
+    start_run(3);
+    t0 = cyc + 40;
+    for (int k = 0; k < 6; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+
+    // Slot 6 gets no ramp, slots 7 to 9 get TX 0, 1 and 0
+    schedule(t0 + 7 * SP, 1'b0, N, -1);
+    schedule(t0 + 8 * SP, 1'b1, N, -1);
+    for (int k = 10; k < 14; k++) schedule(t0 + (k - 1) * SP, k % NUM_TX, N, k);
+    slots = 14;
+
+    // Expect the third strobe of the new sequence to re-anchor into slot 10
+    expect_cause[6] = GAP_MISSING;
+    expect_cause[7] = GAP_WRONG_TX;
+    expect_cause[8] = GAP_WRONG_TX;
+    expect_cause[9] = GAP_WRONG_TX;
+    expect_err[ERR_MISSING] = 1;
+    expect_err[ERR_WRONG_TX] = 3;
+    expect_err[ERR_REANCHOR] = 1;
+    expect_err[ERR_STRAY] = 2 * N;
+    check_delay = 1;
+    wait_cycle(t0 + 12 * SP + N + 40);
+    if (err_cycles[ERR_REANCHOR].size() != 1 || err_cycles[ERR_REANCHOR][0] != t0 + 9 * SP + 1)
+      fail("re-anchoring not on the third strobe of the new sequence");
+    stop_run("TX restart", slots);
+  endtask
+
+  // A wrong-TX strobe at the window's far edge starts a run that the next
+  // stray strobe extends to REANCHOR
+  task automatic scenario_wrong_tx_run();
+    longint t0;
+    longint wrong_time;
+    longint stray_time;
+    $display("[%0d] wrong-TX strobe starting a run", cyc);
+    start_run(2);
+    t0 = cyc + 40;
+    for (int k = 0; k < 6; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    wrong_time = t0 + 6 * SP + TOL;
+    stray_time = wrong_time + SP + TOL;
+    schedule(wrong_time, 1'b1, N, -1);
+    for (int k = 8; k < 12; k++) schedule(stray_time + (k - 8) * SP, k % NUM_TX, N, k);
+    expect_cause[6] = GAP_WRONG_TX;
+    expect_cause[7] = GAP_MISSING;
+    expect_err[ERR_MISSING] = 1;
+    expect_err[ERR_EARLY] = 1;
+    expect_err[ERR_WRONG_TX] = 1;
+    expect_err[ERR_REANCHOR] = 1;
+    expect_err[ERR_STRAY] = N;
+    check_delay = 1;
+    wait_cycle(stray_time + 3 * SP + N + 40);
+    stop_run("wrong-TX run", 12);
+  endtask
+
+  // The largest spacing with a tolerance of 2: the window of slot 1 closes
+  // past 2^20 cycles after its base
+  task automatic scenario_long_spacing();
+    longint anchor_time;
+    longint late_time;
+    $display("[%0d] spacing 0xFFFFF, tolerance 2", cyc);
+    start_run(3, 20'hFFFFF, 2);
+    anchor_time = cyc + 40;
+    late_time   = anchor_time + 20'hFFFFF + 2 + 1 + 3;
+    schedule(anchor_time, 1'b0, N, 0);
+    schedule(late_time, (NUM_TX == 2), 0, -1);
+    expect_cause[1] = GAP_MISSING;
+    expect_err[ERR_MISSING] = 1;
+    expect_err[ERR_EARLY] = 1;
+    expect_err[ERR_PAIR_GAP] = (NUM_TX == 2) ? 1 : 0;
+    wait_cycle(late_time + 20);
+    if (err_cycles[ERR_MISSING].size() != 1 || err_cycles[ERR_MISSING][0] != anchor_time + 'h100003)
+      fail($sformatf("MISSING of slot 1 not set in cycle %0d", anchor_time + 'h100003));
+    if (err_cycles[ERR_EARLY].size() != 1 || err_cycles[ERR_EARLY][0] != late_time + 1)
+      fail("late strobe not EARLY");
+    stop_run("long spacing", 2);
+  endtask
+
+  // Five samples wait for the beamformer, so the next window is held until
+  // the first of them starts, then opens and closes at once
+  task automatic scenario_sample_hold();
+    longint t0;
+    longint release_time;
+    int     held;
+    $display("[%0d] beamformer sample limit", cyc);
+    start_run(3);
+    t0 = cyc + 40;
+    held = 5 * NUM_TX;
+    start_hold = 1;
+    for (int k = 0; k < held; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+
+    // Send the held slot's ramp anyway, then resume half a spacing after the release
+    schedule(t0 + held * SP, held % NUM_TX, N, -1);
+    for (int k = held + 1; k < held + 5; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    expect_cause[held] = GAP_MISSING;
+    expect_err[ERR_MISSING] = 1;
+    expect_err[ERR_EARLY] = 1;
+    expect_err[ERR_STRAY] = N;
+    expect_err[ERR_PAIR_GAP] = (NUM_TX == 2) ? 1 : 0;
+    check_delay = 1;
+    release_time = t0 + held * SP + SP / 2;
+    wait_cycle(release_time);
+    start_hold = 0;
+    wait_cycle(t0 + (held + 4) * SP + N + 40);
+    if (start_cycles.size() == 0 || err_cycles[ERR_MISSING].size() != 1 ||
+        err_cycles[ERR_MISSING][0] != start_cycles[0] + 3)
+      fail("held window did not close in the cycle after the first sample start");
+    stop_run("sample limit", held + 5);
+  endtask
+
   initial begin
     $display("tb_ingest: NUM_TX %0d, N %0d, spacing %0d, tolerance %0d", NUM_TX, N, SP, TOL);
     repeat (5) @(negedge clk);
@@ -789,6 +934,10 @@ module tb_ingest #(
     scenario_stray_edge(LEGAL_SPACING - TOL);
     scenario_stray_edge(LEGAL_SPACING + TOL);
     scenario_stray_edge(LEGAL_SPACING + TOL + 1);
+    if (NUM_TX == 2) scenario_tx_restart();
+    scenario_wrong_tx_run();
+    scenario_sample_hold();
+    scenario_long_spacing();
     if (failures == 0) begin
       $display("PASS tb_ingest (%0d cycles)", cyc);
     end else begin
