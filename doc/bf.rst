@@ -178,9 +178,12 @@ sample time, that no channel vector is read for a gap sample, that centroids
 arrive between samples, that no fill count passes 128, and the ring
 invariant: every slot written once per sample in
 slot order at one ring index, each sample at the index after the previous
-one, starting at 0 after a run start. A queue overflow can happen only below
-the minimum ramp spacing, and the sample it drops then also fails the ring
-invariant.
+one, starting at 0 after a run start. The queue takes every push, so a push
+into a full queue would corrupt it. The ingest timeline holds its windows
+back while five samples wait for the beamformer, which keeps the queue from
+filling at any ramp spacing (``doc/ingest.rst``, Timeline holds).
+``sample_started`` pulses in the cycle a sample leaves the queue, for that
+count.
 
 The unit test runs both builds against ``dv/unit/bf/bf_model.py``, which
 builds the scenario from the seed and computes every ring word, slot

@@ -73,6 +73,10 @@ Hand-offs
      - track, ingest
      - Bank b still holds a hop the tracker has not read. Ingest admits no
        first chirp of a hop of parity b while it is set.
+   * - ``bf_sample_start``
+     - bf, ingest
+     - The beamformer takes a slow-time sample from its queue. Ingest counts
+       the samples it has resolved and the beamformer has not yet started.
    * - ``swap_req``, ``swap_ack``, ``track_table``
      - bf, track
      - The beamformer holds ``swap_req`` when it is ready to start the first

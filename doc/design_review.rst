@@ -591,3 +591,63 @@ fixed at its cause, and the test that found it now passes.
        owner check still made the assertion fire in the same test, at hop 2
        sample 12.
      - ``test-top-large-cv-overrun-cut``
+
+Timeline faults at the ports
+----------------------------
+
+Runs at the top-level ports found the faults below in the ingest timeline and
+the beamformer's sample queue. Each was fixed at its cause in the RTL, and
+the unit tests named here pass on the fixed RTL. The top-level tests named
+here come with the model of the changed rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TL-1
+     - Large build, reset values but one manual slot, ``RAMP_SPACING`` the
+       minimum plus 200, ``RAMP_TOL`` 64. Two hops of alternating ramps,
+       then slot 64 gets no ramp and from slot 65 on the front end restarts
+       at TX0 on the same grid. All 128 later ramps became WRONG_TX gaps,
+       with no EARLY and no REANCHOR, and no chirp was accepted again. A
+       strobe in a window with the wrong TX index made its slot a gap and
+       never reached the stray run.
+     - Serious
+     - After its slot becomes a WRONG_TX gap, the strobe takes part in
+       re-anchoring as a stray strobe does, without EARLY. A run it
+       completes re-anchors on the next slot (specification changed,
+       Strobes and slots and Re-anchoring).
+     - ``test-top-large-tx-restart``, ``test-ingest_large`` (TX restart),
+       ``test-ingest_small`` and ``test-ingest_large`` (wrong-TX run)
+   * - TL-2
+     - ``RAMP_SPACING`` 0xFFFFF, ``RAMP_TOL`` 2. After a TX0 anchor in cycle
+       a, the next strobe came in a + 0x100005. No MISSING and no EARLY
+       followed, the strobe was accepted as slot 1, and every later chirp
+       was shifted. The window age stopped at 2^20, below the close
+       age SP + TOL + 1, and the age of the stray run stopped there too.
+     - Serious
+     - Both ages are 23 bits and stop at 2^21, above every close and
+       agreement edge. The checker asserts that the window age never stops.
+     - ``test-top-small-long-spacing``, ``test-ingest_small`` and
+       ``test-ingest_large`` (long spacing)
+   * - TL-3
+     - Either build, every slot manual, ``RAMP_SPACING`` 60, ``RAMP_TOL`` 2,
+       one TX0 ramp to anchor and then no strobes. A MISSING gap every 60
+       cycles filled the beamformer's eight-sample queue faster than one
+       pass, and the queue dropped the next push. That hop never got its
+       column pass, and the event unit waited for it: after a stop BUSY
+       stayed high and a new start left ``STATUS`` at 0xA, and without a
+       stop ``LAST_HOP`` stayed 0 through six regular hops.
+     - Serious
+     - No window opens and no re-anchoring takes place while five samples
+       are resolved and not yet started in the beamformer (specification
+       changed, Below the minimum spacing, Queue limit). The queue takes
+       every push, and the checkers assert that at most eight samples wait
+       and that no push meets a full queue.
+     - ``test-top-small-bf-overflow``, ``test-top-large-bf-overflow``,
+       ``test-ingest_small`` and ``test-ingest_large`` (sample limit)

@@ -46,11 +46,26 @@ active set in the cycle the window opens, before any load in that cycle.
 The first slot of each hop therefore still uses the previous hop's spacing,
 and the second slot uses the new one.
 
+The age is a signed 23-bit count that stops at 2^21. A window can close as
+late as age SP + TOL + 1, which reaches 2^20 + 2^16 - 1 with the largest
+legal fields, so every window closes at its own edge. The age of the stray
+run has the same width and stops at the same value, above every agreement
+edge, so a run that has gone stale never extends. The checker asserts that
+the window age never reaches the stop.
+
 In one cycle the timeline can resolve up to four slots, always in slot
 order: the acquiring slot (complete chirp or CUT_SHORT), W (MISSING, WRONG_TX,
 OVERRUN or REANCHOR), and W+1 and W+2 when a closing window and a re-anchoring
 strobe meet. The sample set of the cycle is handled first, then the window
 close, then the strobe.
+
+A strobe in W's window with the wrong TX index makes W a WRONG_TX gap and is
+then handled as a stray strobe for the run, without EARLY. When it completes
+the run, the re-anchoring falls on W+1 in the same cycle, with the same
+choice between W+1 and W+2 as after a window close. In the large build the
+TX index of such a strobe always matches W+1. In the small build it has TX
+index 1, which never extends a run, so it can only start one. Only one run
+is kept, with the cycle and TX index of its last strobe.
 
 An accepted strobe takes bank 0 if it is free and bank 1 otherwise. A bank
 freed by a CUT_SHORT in the same cycle counts as free. When neither bank is
@@ -102,11 +117,41 @@ at once, in both builds. A chirp admitted at cycle a starts its read-out at
 a + 7. The 2N points follow without a break, and the bank is free again in
 the cycle after its last read.
 
-When the queue and the records waiting to enter it reach eight entries, no
-new window opens and no re-anchoring takes place until the queue drains. This
-needs chirps to wait for admission while eight slots resolve, which happens
-only well below the minimum ramp spacing. The gating keeps the queue from
-overflowing, and the slots it delays end as MISSING gaps.
+Timeline holds
+--------------
+
+Two counts hold the timeline back. While either is at its limit, no new
+window opens and no re-anchoring takes place. A window that was already open
+still takes a strobe or closes, and an acquisition in progress still ends,
+so the timeline needs nothing from the rest of the block to resolve them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Limit
+     - Kept in
+   * - Slots in the descriptor queue, with the records entering it
+     - 8
+     - ``brk_ingest_desc`` (``congested``)
+   * - Slow-time samples resolved and not yet started in the beamformer
+     - 5
+     - ``brk_ingest_timeline``
+
+The sample count adds the samples each cycle resolves (the resolved slots
+with the last TX index) and subtracts each ``bf_sample_start`` pulse. The
+samples resolved in cycle t are held in a register and added in cycle t + 1,
+as the descriptor queue adds its entering records, so both counts come from
+registers and stay off the strobe path. From the last cycle that is not
+held, at most four consecutive slots resolve: the acquiring slot, W and, with
+a closing window and a re-anchoring strobe, W+1 and W+2. That is four
+samples in the small build and two in the large build, so at most eight
+samples wait and the beamformer's eight-entry queue never receives a push
+while full. The checkers assert both bounds.
+
+Neither count reaches its limit at or above the minimum ramp spacing. Below
+it, the slots that a hold delays end as MISSING gaps and the strobes in them
+are EARLY.
 
 Hop events and loads
 --------------------
@@ -146,8 +191,9 @@ testbench, ``dv/unit/ingest/tb_ingest.sv``, with the bound checker
 ``rtl/brk_ingest_checker.sv``. It drives ramps at a spacing of 2N + 128
 cycles with a tolerance of 16 and one sample set a cycle. A stub pulses
 ``cv_release`` 20 cycles after each chirp's last read-out point, tagged with
-that chirp's sample, one release a cycle. The
-scenarios are:
+that chirp's sample, one release a cycle. A second stub pulses
+``bf_sample_start`` 8 cycles after the descriptor of each sample's last ramp,
+one a cycle, unless a scenario holds it. The scenarios are:
 
 * nominal hops with strobe jitter, clipped lanes and a held hop-power bank,
   checking ``cfg_load`` and T_end cycles and the read-out start delay,
@@ -158,7 +204,16 @@ scenarios are:
 * overrun while ``cv_release`` is held,
 * re-anchoring after the front end restarts its sequence half a spacing off,
 * a cut-short acquisition whose bank is reused by the strobe that cuts it,
-* a run stopped in the middle of a ramp.
+* a run stopped in the middle of a ramp,
+* stray strobes one cycle inside and outside each agreement edge,
+* a TX sequence restarted on the ramp grid after a missing slot, re-acquired
+  on its third strobe (large build),
+* a wrong-TX strobe at the far edge of its window that starts a run, which
+  the next stray strobe completes,
+* five samples held back from the beamformer stub, so that the next window
+  opens and closes in the cycles after the first start,
+* a spacing of 0xFFFFF with a tolerance of 2, whose second window closes past
+  2^20 cycles.
 
 Every descriptor is checked against the expected cause of its slot, and
 every read-out point is checked against the mean and window computed in the
