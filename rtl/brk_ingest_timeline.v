@@ -55,6 +55,7 @@ module brk_ingest_timeline #(
   localparam [LOG2_N-1:0] LAST_SAMPLE = {LOG2_N{1'b1}};
   localparam [3:0] RUN_MAX = 4'd15;
   localparam [3:0] SAMPLE_LIMIT = 4'd5;
+  localparam [3:0] LAST_TX_SLOTS = (NUM_TX == 2) ? 4'b1111 : 4'b0000;
   localparam signed [AGE_W-1:0] AGE_ONE = 1;
   localparam signed [AGE_W-1:0] AGE_ZERO = 0;
 
@@ -444,7 +445,7 @@ module brk_ingest_timeline #(
   end
 
   // Count the samples each cycle resolves, by their last ramp
-  wire [3:0] resolved_sample = (NUM_TX == 2) ? (resolved & resolved_tx1) : resolved;
+  wire [3:0] resolved_sample = resolved & ~(resolved_tx1 ^ LAST_TX_SLOTS);
   wire [2:0] resolved_samples = {2'b00, resolved_sample[0]} + {2'b00, resolved_sample[1]} +
       {2'b00, resolved_sample[2]} + {2'b00, resolved_sample[3]};
 
