@@ -230,7 +230,9 @@ it.
        holds a write.
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
-       starts it.
+       starts it. No sample arrives while the queue holds eight, as the
+       sample limit of the ingest timeline ensures. The checkers of
+       ``brk_ingest`` and ``brk_bf`` assert this in simulation.
    * - ``ingest``
      - The timeline starts an acquisition only in a free bank (or in the bank
        it cuts in the same cycle) and only one at a time, aborts only the bank
