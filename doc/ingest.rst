@@ -207,7 +207,8 @@ one a cycle, unless a scenario holds it. The scenarios are:
 * a run stopped in the middle of a ramp,
 * stray strobes one cycle inside and outside each agreement edge,
 * a TX sequence restarted on the ramp grid after a missing slot, re-acquired
-  on its third strobe (large build),
+  on its third strobe, and one restarted so that the re-anchoring falls on
+  the first slot of the next hop and loads its set (large build),
 * a wrong-TX strobe at the far edge of its window that starts a run, which
   the next stray strobe completes,
 * five samples held back from the beamformer stub, so that the next window

@@ -838,6 +838,31 @@ module tb_ingest #(
     stop_run("TX restart", slots);
   endtask
 
+  // The restarted sequence re-anchors on the last slot of hop 0, so hop 1's
+  // first slot takes the strobe and its set loads in that cycle
+  task automatic scenario_tx_restart_hop();
+    longint t0;
+    $display("[%0d] TX sequence restarted on the grid at the end of a hop", cyc);
+    start_run(3);
+    t0 = cyc + 40;
+    for (int k = 0; k < R - 3; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule(t0 + (R - 3) * SP, 1'b0, N, -1);
+    schedule(t0 + (R - 2) * SP, 1'b1, N, -1);
+    for (int k = R; k < R + 4; k++) schedule(t0 + (k - 1) * SP, k % NUM_TX, N, k);
+    for (int k = R - 3; k < R; k++) expect_cause[k] = GAP_WRONG_TX;
+    expect_end[0] = t0 + (R - 1) * SP;
+    expect_err[ERR_WRONG_TX] = 3;
+    expect_err[ERR_REANCHOR] = 1;
+    expect_err[ERR_STRAY] = 2 * N;
+    expect_err[ERR_PAIR_GAP] = 1;
+    check_delay = 1;
+    wait_cycle(t0 + (R + 2) * SP + N + 40);
+    if (!load_cycle.exists(1) || load_cycle[1] != t0 + (R - 1) * SP)
+      fail("hop 1's set not loaded in the re-anchoring cycle");
+    if (next_hop_event != 1) fail($sformatf("%0d hop events, expected 1", next_hop_event));
+    stop_run("TX restart at a hop end", R + 4);
+  endtask
+
   // A wrong-TX strobe at the window's far edge starts a run that the next
   // stray strobe extends to REANCHOR
   task automatic scenario_wrong_tx_run();
@@ -934,7 +959,10 @@ module tb_ingest #(
     scenario_stray_edge(LEGAL_SPACING - TOL);
     scenario_stray_edge(LEGAL_SPACING + TOL);
     scenario_stray_edge(LEGAL_SPACING + TOL + 1);
-    if (NUM_TX == 2) scenario_tx_restart();
+    if (NUM_TX == 2) begin
+      scenario_tx_restart();
+      scenario_tx_restart_hop();
+    end
     scenario_wrong_tx_run();
     scenario_sample_hold();
     scenario_long_spacing();
