@@ -446,6 +446,40 @@ rows.
      - ``test-track_small``, ``test-track_large`` (directed cases "shadowed
        slot made manual" and "tracker switched off with a shadowed slot")
 
+Review of the register file and the coverage gate
+-------------------------------------------------
+
+A review of the release RTL against the requirements found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RG-1
+     - Block idle and stopped. The setup phase of a read of ``ID`` is in
+       cycle c, ``rst_n`` is low from c + 1 to c + 4 with the access phase
+       held, and the transfer completes in c + 5. It returned 0 with
+       ``s_apb_pslverr`` low. A held read of ``CLUTTER`` returned 0, a held
+       read of the unmapped word 0xFFC raised no error, a held write of 1 to
+       ``CTRL`` completed without error but started no run, and a held write
+       to ``RAMP_SPACING`` took effect. The setup-phase registers were
+       cleared by the reset while the other writes were decoded in the
+       access phase.
+     - Serious
+     - An access phase whose setup phase was not seen since the reset
+       completes with ``s_apb_pslverr`` high, read data 0 and no effect
+       (specification, Reset). The regs checker asserts it
+       (``a_held_response``, ``a_held_no_write``).
+     - ``test-regs-spec-reset-held-small``,
+       ``test-regs-spec-reset-held-large``, ``formal-regs``, ``make
+       synth-unit UNIT=brk_regs BUILD=large`` (worst slack +703.9 ps, on
+       ``run_start``)
+
 Findings of verification
 ------------------------
 

@@ -50,7 +50,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
    * - ``regs``, tasks ``small`` and ``large``
      - ``brk_regs``, both builds
      - 3
-     - 10 s and 33 s
+     - 11 s and 18 s
    * - ``stream``, tasks ``beats256`` and ``beats512``
      - ``brk_feat_stream``, DEPTH_BEATS 256 and 512 (512 is the small build),
        RAM read data cut
@@ -84,9 +84,8 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - 110
      - 45 s to 66 s
 
-The ``regs`` row was measured again with ``make formal-regs`` after the run
-start moved to the cycle in which ``pipeline_busy`` falls, with a synthesis
-run on the same machine. The whole set takes one to five minutes.
+The ``regs`` row was measured again with ``make formal-regs`` on the RTL that
+fails a transfer held through a reset. The whole set takes one to five minutes.
 
 Properties
 ----------
@@ -131,7 +130,9 @@ Properties
        take the shadow sets including that cycle's write. A ``STATUS`` read
        returns RUNNING and START_PENDING of its access phase, never returns
        ANCHORED without RUNNING, and a ``HOP`` read returns zero while the
-       run is stopped.
+       run is stopped. An access phase held through a reset completes with
+       ``s_apb_pslverr`` high and read data 0, and changes no shadow field,
+       ``CTRL.ENABLE``, ``IRQ_ENABLE`` or W1C bit.
    * - ``stream``
      - The FIFO holds whole columns plus the column being written, counted in
        beats, and the output beat counter stays aligned with them, so
@@ -203,7 +204,7 @@ it.
      - Assumed
    * - ``regs``
      - An access phase follows a setup phase with the same address and
-       direction.
+       direction, or is held through a reset with them.
    * - ``stream``
      - A column arrives as the feature pass sends it: the open with bin 0, then
        127 more bins, with any gaps. The RAM returns the word last written at

@@ -161,6 +161,15 @@ An APB access whose setup phase is in the first cycle after ``rst_n`` rises
 completes normally in the next cycle. The ADC lanes are ignored until the run
 is enabled.
 
+Because an APB4 requester holds a transfer until ``s_apb_pready`` is high, a
+transfer under way when ``rst_n`` falls is held through the reset and its
+access phase completes in the first cycle after ``rst_n`` rises. An access
+phase in cycle a completes normally only when its setup phase is in cycle
+a - 1 with ``rst_n`` high. Any other access phase, such as one held through a
+reset, completes with ``s_apb_pslverr`` high and ``s_apb_prdata`` 0, at any
+address, and a write there has no effect (a held write of 1 to ``CTRL`` starts
+no run).
+
 
 Registers
 ---------

@@ -16,7 +16,16 @@ states outside reset. The read data and the decode of an unmapped address are
 registered in the setup phase, so a read returns the register as it stood in
 the setup cycle. A write takes effect at the end of its access phase.
 ``s_apb_pslverr`` is high only in the access phase of a transfer to an
-unmapped address.
+unmapped address, or of a transfer whose setup phase the block did not see.
+
+A flag register records that the cycle before was a setup phase outside
+reset. An access phase without it, which can only be one held through a
+reset, raises ``s_apb_pslverr`` and masks the write enable of every register.
+The setup-phase registers (read data, unmapped decode and the ``CTRL`` select)
+are cleared by the reset, so the read data is already 0 and the ``CTRL``
+select already blocks a start. The flag gates neither ``run_start`` nor the
+read data, so it adds nothing to the run-start path. After a reset with an
+access outstanding, software sees the error and must repeat the access.
 
 Byte strobes are merged with the current value before the field limits are
 applied, so a partial write of a clamped field is clamped as a whole. GUARD is

@@ -178,6 +178,7 @@ module brk_regs #(
 
   reg  [           31:0] rdata_reg;
   reg                    slverr_reg;
+  reg                    setup_seen_reg;
   reg                    enable_reg;
   reg                    run_reg;
   reg                    status_read_reg;
@@ -192,10 +193,12 @@ module brk_regs #(
   reg  [    NUM_IRQ-1:0] irq_enable_reg;
   reg                    irq_reg;
   reg  [    NUM_ERR-1:0] err_status_reg;
-  wire [    COUNT_W-1:0] err_counts     [0:NUM_ERR-1];
+  wire [    COUNT_W-1:0] err_counts      [0:NUM_ERR-1];
 
   wire [     WORD_W-1:0] word;
   wire                   setup;
+  wire                   access;
+  wire                   held;
   wire                   write;
   reg  [           31:0] read_value;
   reg                    mapped;
@@ -216,15 +219,19 @@ module brk_regs #(
 
   assign word = s_apb_paddr[11:2];
   assign setup = s_apb_psel & ~s_apb_penable;
-  assign write = s_apb_psel & s_apb_penable & s_apb_pwrite;
+  assign access = s_apb_psel & s_apb_penable;
+  assign write = access & s_apb_pwrite & setup_seen_reg;
   assign wdata = merge(read_value, s_apb_pwdata, s_apb_pstrb);
   assign strb_mask = {{4{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
   assign unused_ok = &{1'b0, s_apb_pprot, s_apb_paddr[1:0]};
 
-  // APB response
+  // APB response. An access phase held through a reset has no setup phase
+  // since the reset, so it fails and writes nothing. The cleared setup-phase
+  // registers already give read data 0 and block the CTRL write.
+  assign held = ~setup_seen_reg;
   assign s_apb_pready = rst_n;
   assign s_apb_prdata = status_read_reg ? rdata_reg | {28'd0, start_pending, 2'b00, running} : rdata_reg;
-  assign s_apb_pslverr = slverr_reg & s_apb_psel & s_apb_penable & rst_n;
+  assign s_apb_pslverr = (slverr_reg | held) & access & rst_n;
 
   // Per-slot words
   wire [31:0] slot_cfg_words[0:NUM_SLOTS-1];
@@ -373,11 +380,13 @@ module brk_regs #(
     if (!rst_n) begin
       rdata_reg       <= 32'd0;
       slverr_reg      <= 1'b0;
+      setup_seen_reg  <= 1'b0;
       status_read_reg <= 1'b0;
       ctrl_write_reg  <= 1'b0;
     end else begin
       rdata_reg       <= setup & ~s_apb_pwrite ? read_value : 32'd0;
       slverr_reg      <= setup & ~mapped;
+      setup_seen_reg  <= setup;
       status_read_reg <= setup & ~s_apb_pwrite & (word == W_STATUS);
       ctrl_write_reg  <= setup & s_apb_pwrite & (word == W_CTRL);
     end

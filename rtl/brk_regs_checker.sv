@@ -7,24 +7,27 @@ module brk_regs_checker #(
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire [            11:0] s_apb_paddr,
-    input wire                    s_apb_psel,
-    input wire                    s_apb_penable,
-    input wire                    s_apb_pwrite,
-    input wire [            31:0] s_apb_prdata,
-    input wire                    s_apb_pready,
-    input wire                    s_apb_pslverr,
-    input wire                    run,
-    input wire                    run_start,
-    input wire                    pipeline_busy,
-    input wire [`BRK_NUM_ERR-1:0] err_event,
-    input wire [            11:0] err_status,
-    input wire [             3:0] irq_set,
-    input wire [             3:0] irq_status,
-    input wire [             3:0] irq_enable,
-    input wire                    irq
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire [                         11:0] s_apb_paddr,
+    input wire                                 s_apb_psel,
+    input wire                                 s_apb_penable,
+    input wire                                 s_apb_pwrite,
+    input wire [                         31:0] s_apb_prdata,
+    input wire                                 s_apb_pready,
+    input wire                                 s_apb_pslverr,
+    input wire                                 run,
+    input wire                                 run_start,
+    input wire                                 pipeline_busy,
+    input wire [             `BRK_NUM_ERR-1:0] err_event,
+    input wire [                         11:0] err_status,
+    input wire [                          3:0] irq_set,
+    input wire [                          3:0] irq_status,
+    input wire [                          3:0] irq_enable,
+    input wire                                 irq,
+    input wire                                 enable,
+    input wire [         `BRK_CHIRP_CFG_W-1:0] shadow_cc,
+    input wire [`BRK_HOP_CFG_W(NUM_SLOTS)-1:0] shadow_hc
 );
 
   `include "brk_defs.vh"
@@ -48,6 +51,39 @@ module brk_regs_checker #(
   a_pslverr_phase :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
   else $error("pslverr outside an access phase");
+
+  // Held transfer. An access phase with no setup phase since the reset ended
+  // completes in the first cycle after the reset, so these two leave in_reset
+  // out of their disable condition.
+  logic setup_seen;
+
+  always_ff @(posedge clk) setup_seen <= rst_n && s_apb_psel && !s_apb_penable;
+
+  wire held_access = s_apb_psel && s_apb_penable && !setup_seen;
+
+  a_held_response :
+  assert property (@(posedge clk) disable iff (!rst_n) held_access |-> s_apb_pslverr && s_apb_prdata == 32'd0)
+  else $error("held access completed without pslverr or with read data");
+
+  a_held_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) held_access |=> $stable(
+      enable
+  ) && $stable(
+      shadow_cc
+  ) && $stable(
+      shadow_hc
+  ) && $stable(
+      irq_enable
+  ) && (irq_status & $past(
+      irq_status
+  )) == $past(
+      irq_status
+  ) && (err_status & $past(
+      err_status
+  )) == $past(
+      err_status
+  ))
+  else $error("held write to %h took effect", $past(s_apb_paddr));
 
   // Run control: run rises in the cycle after the start cycle
   a_run_start_pulse :
@@ -135,5 +171,8 @@ bind brk_regs brk_regs_checker #(
     .irq_set      (irq_set),
     .irq_status   (irq_status_reg),
     .irq_enable   (irq_enable_reg),
-    .irq          (irq)
+    .irq          (irq),
+    .enable       (enable_reg),
+    .shadow_cc    (shadow_cc_reg),
+    .shadow_hc    (shadow_hc_reg)
 );

@@ -91,7 +91,9 @@ module regs_formal #(
 
   wire        setup = psel & ~penable;
   wire        access = psel & penable;
-  wire        write = access & pwrite;
+  wire        fresh;
+  wire        held;
+  wire        write = access & pwrite & fresh;
   wire [ 3:0] irq_set = {|(err_event & ~(12'd1 << ERR_CLIP)), candidate_event, alarm_event, hop_done_event};
   wire [ 3:0] irq_clear = (write && paddr[11:2] == REG_IRQ_STATUS[11:2]) ? pwdata[3:0] & {4{pstrb[0]}} : 4'd0;
   wire        stop_write = write && paddr[11:2] == REG_CTRL[11:2] && pstrb[0] && !pwdata[0];
@@ -106,6 +108,10 @@ module regs_formal #(
   // Keep one cycle of history
   reg                  past_run_reg;
   reg                  past_setup_reg;
+  reg                  past_reset_sel_reg;
+  reg                  past_held_reg;
+  reg                  past_enable_reg;
+  reg  [          3:0] past_irq_enable_reg;
   reg  [         11:0] past_addr_reg;
   reg                  past_pwrite_reg;
   reg                  past_load_reg;
@@ -127,6 +133,10 @@ module regs_formal #(
   always @(posedge clk) begin
     past_run_reg        <= rst_n;
     past_setup_reg      <= rst_n & setup;
+    past_reset_sel_reg  <= ~rst_n & psel;
+    past_held_reg       <= rst_n & held;
+    past_enable_reg     <= u_regs.enable_reg;
+    past_irq_enable_reg <= u_regs.irq_enable_reg;
     past_addr_reg       <= paddr;
     past_pwrite_reg     <= pwrite;
     past_load_reg       <= cfg_load;
@@ -146,10 +156,14 @@ module regs_formal #(
     past_count0_reg     <= u_regs.g_count[0].count_reg;
   end
 
-  // Drive APB as a requester does: an access phase follows its setup phase
+  // Drive APB as a requester does: an access phase follows its setup phase,
+  // or is held through a reset with the same address and direction
+  assign fresh = past_setup_reg;
+  assign held  = access & ~past_setup_reg;
+
   always @(*) begin
     if (!init_reg && access) begin
-      assume (past_setup_reg && paddr == past_addr_reg && pwrite == past_pwrite_reg);
+      assume ((past_setup_reg || past_reset_sel_reg) && paddr == past_addr_reg && pwrite == past_pwrite_reg);
     end
   end
 
@@ -159,10 +173,19 @@ module regs_formal #(
       a_pready : assert (pready == rst_n);
       if (!rst_n) a_irq_reset : assert (!irq && !pslverr);
       if (rst_n && !access) a_pslverr_idle : assert (!pslverr);
-      if (rst_n && access) a_pslverr_map : assert (pslverr == !mapped_word(paddr[11:2]));
+      if (rst_n && access && fresh) a_pslverr_map : assert (pslverr == !mapped_word(paddr[11:2]));
       if (rst_n && access && !pwrite && !mapped_word(paddr[11:2])) a_unmapped_zero : assert (prdata == 32'd0);
       if (rst_n && access && !pwrite && paddr[11:2] == REG_STATUS[11:2]) a_anchored_running : assert (!prdata[2] || prdata[0]);
       if (rst_n && access && !pwrite && paddr[11:2] == REG_HOP[11:2] && !run && !run_start) a_hop_stopped : assert (prdata == 32'd0);
+
+      // A transfer held through a reset fails with no data and no effect
+      if (rst_n && held) a_held_error : assert (pslverr && prdata == 32'd0);
+      if (rst_n && past_held_reg) begin
+        a_held_no_write : assert (u_regs.shadow_cc_reg == past_shadow_cc_reg &&
+                                  u_regs.shadow_hc_reg == past_shadow_hc_reg &&
+                                  u_regs.enable_reg == past_enable_reg &&
+                                  u_regs.irq_enable_reg == past_irq_enable_reg);
+      end
 
       // Start in the first cycle with ENABLE set and the pipeline idle, unless cancelled there
       if (rst_n && u_regs.enable_reg && !run && !pipeline_busy && !stop_write) a_start_due : assert (run_start);
@@ -170,7 +193,7 @@ module regs_formal #(
         a_start_idle : assert (u_regs.enable_reg && !run && !pipeline_busy && !stop_write);
         a_start_set : assert (chirp_cfg == u_regs.shadow_cc_reg && hop_cfg == u_regs.shadow_hc_reg);
       end
-      if (rst_n && access && !pwrite && paddr[11:2] == REG_STATUS[11:2]) begin
+      if (rst_n && access && fresh && !pwrite && paddr[11:2] == REG_STATUS[11:2]) begin
         a_status_running : assert (prdata[0] == (run || run_start));
         a_status_pending : assert (prdata[3] == (u_regs.enable_reg && !run && !run_start));
       end
