@@ -224,7 +224,9 @@ without error and changes nothing.
      - RO
      - no
      - 0
-     - Hop number of the ramp slot the timeline is in
+     - Hop number of the oldest ramp slot not resolved before cycle c - 1,
+       for a read whose setup phase is in cycle c (the slot in acquisition,
+       else the slot whose window is awaited)
    * - 0x01C
      - ``LAST_HOP``
      - RO
@@ -498,7 +500,9 @@ unit is idle. Records and columns already in the output FIFOs stay there.
 
 ``STATUS.BUSY`` is high while any chirp, slow-time sample, column or decision
 of the block is in progress, including records waiting for their release
-time, and is low otherwise. It does not depend on the output FIFOs.
+time, and is low otherwise. It does not depend on the output FIFOs. During a
+run it follows that work within three cycles of each change, and only its
+fall after a stop is exact.
 
 Busy after a stop
 ~~~~~~~~~~~~~~~~~
@@ -507,7 +511,8 @@ Let the write that stops the run have its access phase in cycle w. BUSY is
 high until the work queued at the stop has ended, and it falls in the last of
 these cycles:
 
-* w + 2, if an acquisition was in progress in cycle w,
+* w + 2, if an acquisition was in progress in cycle w, counting one whose
+  accepted strobe is in cycle w,
 * d + 1 for every gap slot and d + 10 for every complete chirp resolved in
   cycle w or earlier, where d is the cycle in which the slot reaches the
   beamformer (d + 10 is a + 4N + K_CLUT + 9 for a chirp admitted in cycle a),
@@ -1092,7 +1097,8 @@ Spectrogram columns
 ~~~~~~~~~~~~~~~~~~~
 
 Every hop yields one column for each live slot, in slot order. A column is
-130 beats of 32 bits, with ``tlast`` on the last.
+130 beats of 32 bits, with ``tlast`` on the last, and its beats follow
+without gaps while ``tready`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -1270,7 +1276,13 @@ Timing
 ------
 
 All latencies are in cycles of ``clk`` and hold at any sample interval and at
-any ramp spacing at or above the minimum spacing.
+any ramp spacing at or above the minimum spacing. The minimum spacing is a
+minimum of the interval between consecutive strobes, which can be up to
+``RAMP_TOL`` shorter than ``RAMP_SPACING``. ``RAMP_SPACING`` must therefore be
+at least the minimum spacing plus ``RAMP_TOL`` for the latencies to be exact.
+With ``RAMP_SPACING`` at the large build's minimum and strobes up to
+``RAMP_TOL`` early, for example, a chirp can wait up to ``RAMP_TOL`` cycles for
+its channel-vector group, and its chirp latency grows by that wait.
 
 .. list-table::
    :header-rows: 1
@@ -1299,8 +1311,8 @@ any ramp spacing at or above the minimum spacing.
 
 The chirp latency is measured from the cycle of a complete chirp's N-th
 sample set to the cycle in which the last clutter output of that chirp is
-written. It is the same for every chirp of a run, and K_CLUT is a constant of
-the RTL.
+written. At or above the minimum spacing it is the same for every chirp of a
+run, and K_CLUT is a constant of the RTL.
 
 T_CV is the shortest spacing at which a ramp finds the channel-vector group
 of its TX released by the slow-time sample before it, in the cycle in which
@@ -1436,6 +1448,13 @@ Requests that meet
 * An APB write to a shadow register in a load cycle joins the next load.
 * A strobe and a sample set in one cycle: the sample set is taken first (see
   Strobes and slots).
+* A sample set, a window close and a strobe in one cycle: the sample set is
+  handled first, then the window close, then the strobe. An N-th sample set
+  in the close cycle therefore completes the chirp.
+* Two peaks of equal power: the kept peaks, and so the detections, are in
+  order of power, the lower bin first on equal power.
+* A detection inside the gate of a slot that dies in the same tracker run:
+  the gate still keeps the detection from claiming a slot.
 * Two slots picking one detection: the nearer slot wins, then the lower slot.
 * Writing ``CTRL.ENABLE`` to 0 in the cycle in which a pending start would
   take effect cancels the start.

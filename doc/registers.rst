@@ -28,8 +28,7 @@ read data, so it adds nothing to the run-start path. After a reset with an
 access outstanding, software sees the error and must repeat the access.
 
 Byte strobes are merged with the current value before the field limits are
-applied, so a partial write of a clamped field is clamped as a whole. GUARD is
-stored as written, because the specification lists no clamp for it.
+applied, so a partial write of a clamped field is clamped as a whole.
 
 The reset values of the ``DETECT`` fields are the localparams
 ``DETECT_MIN_RANGE_RESET``, ``DETECT_PEAK_RESET`` and ``DETECT_SECOND_RESET``
