@@ -16,13 +16,21 @@ Run the whole flow with::
 
 It builds each testbench once with ``--coverage-line --coverage-user``, runs
 every test, merges the data per build and prints a table per file and the
-totals. It fails when a build or a run fails, when a data file holds a line
-it cannot parse, and when an exclusion no longer matches anything. A run of a
-test that ``doc/known_issues.rst`` lists as a failing test still adds its
-data, and its failure is printed but does not fail the flow, as in ``make
-test``. You can print the figures again from the data of the last run with
-``make coverage-report`` and list the tests it runs with ``make
-coverage-list``.
+totals, then the hits of every cover point. It fails when any of these holds:
+
+* the small build, the large build or both builds merged are below 90% of
+  their lines or of their branches,
+* a cover point of the test plan or a cover property of a checker has no hit
+  over all runs,
+* a build or a run fails, or a data file or log holds a line it cannot parse,
+* an exclusion no longer matches anything.
+
+The report ends with one ``cov_report: FAIL`` line for each unmet part, or
+with ``cov_report: PASS``. A run of a test that ``doc/known_issues.rst`` lists
+as a failing test still adds its data, and its failure is printed but does not
+fail the flow, as in ``make test``. You can print the figures again from the
+data of the last run with ``make coverage-report`` and list the tests it runs
+with ``make coverage-list``.
 
 ``make check`` gives the results of ``make test`` and ``make coverage`` in
 one pass, and ``.ci/run`` uses it. Every registered test runs its recipe
@@ -64,6 +72,21 @@ into ``obj/runtime-<key>/`` and later builds copy the objects in. The runs
 start with the longest test first (``dv/run_times.tsv``). The report in
 ``report/small_missed.txt``, ``large_missed.txt`` and ``both_missed.txt``
 lists every missed line and branch arm with its source text.
+
+Cover points
+------------
+
+``dv/cov/cover_points.txt`` lists the cover points of the test plan. A
+testbench point is a name that ``tb_rsp`` counts and prints as ``tb: cover
+<name> <count>`` at the end of a run. The report sums these lines over the
+logs that the Verilator runs write beside their data files, so a point that
+is never printed counts as zero. A property point is the label of a cover
+property in a bound checker, counted from the user points of the coverage
+data. Every cover property found in the data must be hit as well, whether
+it is listed or not.
+
+Line and branch points
+----------------------
 
 A line is a source line inside a statement block. A branch is an arm of an
 ``if``, an arm of a ``?:`` or a ``case`` item. A point counts as covered when
@@ -122,7 +145,9 @@ Every file is at 100% except these:
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
-(``c_irq``).
+(``c_irq``). The report of that run did not check the goal or the cover
+points, and the whole ``make coverage`` has not been run since it does (see
+Known issues).
 
 Coverage cases
 --------------

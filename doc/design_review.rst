@@ -479,6 +479,20 @@ A review of the release RTL against the requirements found the cases below.
        ``test-regs-spec-reset-held-large``, ``formal-regs``, ``make
        synth-unit UNIT=brk_regs BUILD=large`` (worst slack +703.9 ps, on
        ``run_start``)
+   * - CG-1
+     - The coverage report printed whether each build met the 90% goal but
+       failed only on a stale exclusion or a failed coverage run. A build at
+       80% of its lines, or a test-plan cover point or checker cover
+       property with no hit, still passed ``make coverage`` and ``make
+       check``.
+     - Sign-off gap
+     - The report fails below 90% of the lines or branches of either build
+       or of both merged, and when a cover point of
+       ``dv/cov/cover_points.txt`` or a cover property in the data has no
+       hit. The testbench's counts are read from the logs of the coverage
+       runs.
+     - ``make coverage`` on seven top-level tests (fails as it must, see
+       Known issues), the whole ``make coverage`` not yet run
 
 Findings of verification
 ------------------------

@@ -190,3 +190,25 @@ other kind is not excused.
        not followed by one live slot. The inbound walker keeps slot 1 at
        every hop. This is the tracker's behaviour on the changed breathing,
        and its cause has not been analysed beyond that.
+   * - Cover point ``valid column streamed``
+     - Test gap
+     - The top-level testbench counts this point on beat 0 of a column when
+       bit 13 is set, but beat 0 is the hop number and the valid flag is bit
+       13 of beat 1. No test reaches hop 8,192, so the point is never hit,
+       and the coverage report fails on it in ``make coverage`` and ``make
+       check`` until the testbench counts it on beat 1. The ``column valid``
+       point of the records is hit in the same runs.
+   * - Coverage goal and cover points on the whole suite
+     - Missed target
+     - The coverage report fails below 90% of the lines or branches of
+       either build and on a cover point without hits, and the whole ``make
+       coverage`` has not been run with these checks. The last whole run met
+       the goal in both builds (``doc/coverage.rst``, Results). A run on
+       seven top-level tests (``top-small-backpressure``,
+       ``top-small-faults``, ``top-small-close-fall``,
+       ``top-small-fall-forward``, ``top-small-late``,
+       ``top-large-pair-gap``, ``top-large-overrun``) failed as it must:
+       93.5% and 89.6% small, 87.4% and 84.1% large, and no hit for
+       ``chirp cause 5`` (reached by ``top-small-reanchor``, not in the set)
+       or ``valid column streamed``. Every other listed point and the three
+       cover properties were hit.

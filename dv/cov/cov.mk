@@ -41,7 +41,7 @@ coverage:
 # Merge the data already in $(COV_DIR)/data and print the figures
 coverage-report:
 	python3 dv/cov/cov_report.py --data $(COV_DIR)/data --exclude dv/cov/exclusions.txt \
-	  --out $(COV_DIR)/report $(COV_REPORT_RUNS)
+	  --points dv/cov/cover_points.txt --out $(COV_DIR)/report $(COV_REPORT_RUNS)
 
 # Run every test once, and for the tests that coverage takes run Verilator
 # right after the simulator on copies of the same case folders. The plant,

@@ -12,6 +12,8 @@ BUILDS = ("small", "large")
 ARMS = ("if", "else", "cond_then", "cond_else", "case")
 RTL_FILE = re.compile(r"^rtl/brk_\w+\.v$")
 GOAL = 90.0
+POINT_KINDS = ("testbench", "property")
+TB_COVER = re.compile(r"tb: cover (.+) (\d+)")
 
 
 class Coverage:
@@ -203,6 +205,61 @@ def report(name, coverage, out, files_in_build):
     return total
 
 
+def read_points(path):
+    """Cover points of the test plan as (kind, name) pairs; every field is required."""
+    points = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = [field.strip() for field in text.split("|")]
+        if len(fields) != 2 or fields[0] not in POINT_KINDS or not fields[1]:
+            raise SystemExit(f"cov_report: {path}:{number}: need testbench or property | name")
+        if tuple(fields) in points:
+            raise SystemExit(f"cov_report: {path}:{number}: {fields[1]} is listed twice")
+        points.append(tuple(fields))
+    if not points:
+        raise SystemExit(f"cov_report: {path} lists no cover point")
+    return points
+
+
+def testbench_hits(data):
+    """Sum the testbench's cover counts over the logs of the coverage runs."""
+    hits, logs = defaultdict(int), 0
+    for path in sorted(data.glob("*/*.log")):
+        logs += 1
+        for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+            if not text.startswith("tb: cover "):
+                continue
+            match = TB_COVER.fullmatch(text.rstrip())
+            if not match:
+                raise SystemExit(f"cov_report: {path}:{number}: unparsed cover line")
+            hits[match.group(1)] += int(match.group(2))
+    if logs == 0:
+        raise SystemExit(f"cov_report: no run log in {data}, so no cover point can be counted")
+    return hits, logs
+
+
+def check_points(points, testbench, properties, logs):
+    """Print every cover point with its hits; return the points never hit.
+
+    A cover property in the data but not in the list must be hit as well.
+    """
+    listed = {name for kind, name in points if kind == "property"}
+    wanted = points + [("property", name) for name in sorted(properties) if name not in listed]
+    print(f"\ncover points, hits over every run ({logs} run logs)")
+    missed = []
+    for kind, name in wanted:
+        count = (testbench if kind == "testbench" else properties).get(name, 0)
+        note = "" if (kind, name) in points else "  (not in the list)"
+        print(f"  {kind:<10} {name:<28} {count:>10}{'  <' if count == 0 else ''}{note}")
+        if count == 0:
+            missed.append(f"{kind} {name}")
+    extra = sorted(set(testbench) - {name for kind, name in points if kind == "testbench"})
+    if extra:
+        print("  counted by the testbench, not in the list: " + ", ".join(extra))
+    return missed
+
+
 def build_files(build):
     listing = Path(f"rtl/brk_{build}.f")
     if not listing.exists():
@@ -240,6 +297,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", type=Path, required=True)
     parser.add_argument("--exclude", type=Path, required=True)
+    parser.add_argument("--points", type=Path, required=True, help="cover points of the test plan")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--runs", help="tests whose recorded coverage runs must have passed")
     parser.add_argument("--known", type=Path, help="known issues, for the failing tests")
@@ -254,6 +312,7 @@ def main():
         failed_runs = check_runs(args.data, args.runs.split(), known_failures(args.known))
 
     entries = read_exclusions(args.exclude)
+    points = read_points(args.points)
     common = sorted((args.data / "common").glob("*.dat"))
     merged = Coverage()
     totals = {}
@@ -280,9 +339,8 @@ def main():
     apply_exclusions(merged, entries, None)
     totals["both builds"] = report("both", merged, args.out,
                                    build_files("small") | build_files("large"))
-    print("\ncover properties of the checkers, hits over every run")
-    for name, count in sorted(merged.covers.items()):
-        print(f"  {name:<28} {count}")
+    testbench, logs = testbench_hits(args.data)
+    missed_points = check_points(points, testbench, merged.covers, logs)
 
     # Check that every exclusion still removes a point somewhere
     stale = [entry for entry in entries if entry["dropped"] == 0]
@@ -294,15 +352,31 @@ def main():
         print(f"cov_report: {entry['where']} excludes no coverage point")
 
     print("\nsummary")
+    below = []
     for name, (line_hit, line_all, branch_hit, branch_all) in totals.items():
         lines, branches = percent(line_hit, line_all), percent(branch_hit, branch_all)
         verdict = "meets" if min(lines, branches) >= GOAL else "is below"
+        if min(lines, branches) < GOAL:
+            below.append(name)
         print(f"  {name:<12} lines {lines:5.1f}%  branches {branches:5.1f}%, {verdict} the "
               f"{GOAL:.0f}% goal")
     print(f"missed lines and branches are listed in {args.out}/*_missed.txt")
+
+    # Fail on every unmet part, each named
+    failures = []
+    if below:
+        failures.append(f"below the {GOAL:.0f}% goal: " + ", ".join(below))
+    if missed_points:
+        failures.append("cover points never hit: " + ", ".join(missed_points))
+    if stale:
+        failures.append(f"{len(stale)} stale exclusions")
     if failed_runs:
-        print("coverage runs failed: " + ", ".join(failed_runs))
-    return 1 if stale or failed_runs else 0
+        failures.append("coverage runs failed: " + ", ".join(failed_runs))
+    for failure in failures:
+        print(f"cov_report: FAIL, {failure}")
+    if not failures:
+        print("cov_report: PASS, both builds meet the goal and every cover point is hit")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -236,8 +236,15 @@ def main():
             shutil.rmtree(shadow, ignore_errors=True)
         return status
 
+    # Keep the model's output beside its data as well, for the cover point counts
     print("cov_sim: " + " ".join(command), flush=True)
-    result = subprocess.run(command)
+    with open(data.with_suffix(".log"), "w") as log:
+        result = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                  errors="replace")
+        for line in result.stdout:
+            sys.stdout.write(line)
+            log.write(line)
+        result.wait()
     verdict = coverage_verdict(result.returncode, data)
     if verdict != "pass":
         print(f"cov_sim: {top} {verdict}")
