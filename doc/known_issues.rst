@@ -209,6 +209,10 @@ other kind is not excused.
        ``top-small-fall-forward``, ``top-small-late``,
        ``top-large-pair-gap``, ``top-large-overrun``) failed as it must:
        93.5% and 89.6% small, 87.4% and 84.1% large, and no hit for
-       ``chirp cause 5`` (reached by ``top-small-reanchor``, not in the set)
-       or ``valid column streamed``. Every other listed point and the three
-       cover properties were hit.
+       ``chirp cause 5`` or ``valid column streamed``. Every other listed
+       point and the three cover properties were hit. Cause 5 is a REANCHOR
+       gap, which only the large build makes. The test plan names
+       ``top-small-faults``, ``top-small-reanchor`` and
+       ``top-large-pair-gap`` for it, but none of them hits it in the
+       simulator. ``top-cov-large-timeline`` hits it once, so the whole run
+       depends on that one case for this point.
