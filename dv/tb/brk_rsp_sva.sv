@@ -40,9 +40,12 @@ module brk_rsp_sva #(
       !$isunknown({m_axis_evt_tvalid, m_axis_spec_tvalid, irq, s_apb_pready}))
     else $error("control output unknown");
 
-  // APB access phase without wait states
-  a_apb_ready: assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && s_apb_penable |-> s_apb_pready && !$isunknown({s_apb_prdata, s_apb_pslverr}))
+  // APB access phase without wait states. The reset is a sampled term, not
+  // a disable condition, because an access phase held through the release
+  // completes in the first cycle after it and a disable would read the new
+  // rst_n in the last reset cycle.
+  a_apb_ready: assert property (@(posedge clk)
+      rst_n && s_apb_psel && s_apb_penable |-> s_apb_pready && !$isunknown({s_apb_prdata, s_apb_pslverr}))
     else $error("APB access phase without pready");
 
   // Sample the reset for the two-cycle rules. Their disable condition reads

@@ -219,7 +219,25 @@ module tb_regs #(
     $display("tb_regs: %0d slots", NUM_SLOTS);
     load_table();
 
-    // Reset, with a transfer attempted while it is held
+    // Reset, with a read of ID held in its access phase through the release
+    psel  <= 1'b1;
+    paddr <= REG_ID;
+    step();
+    penable <= 1'b1;
+    step(3);
+    if (pready) fail("pready high during reset");
+    rst_n <= 1'b1;
+    step();
+    if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== 32'd0)
+      fail($sformatf("read held through the reset: pready %b pslverr %b data %h", pready, pslverr,
+                     prdata));
+    else $display("read held through the reset completed with an error");
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    step();
+
+    // Reset again with the transfer given up before the release
+    rst_n <= 1'b0;
     psel  <= 1'b1;
     paddr <= REG_ID;
     step();

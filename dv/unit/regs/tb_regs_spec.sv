@@ -489,9 +489,11 @@ module tb_regs_spec #(
     write_rw(SLOT_CFG0, 32'h0004_0A01);
   endtask
 
-  // Reset for a number of cycles, with an access phase held if there are
-  // more than two, then an access whose setup phase is in the first cycle
-  // after the reset
+  // Reset for a number of cycles. With more than two, a write of CLUTTER is
+  // held in its access phase through the release, as an APB4 master keeps a
+  // transfer it has begun, and must complete with an error in the first
+  // cycle after the reset. Then an access follows right after the reset or
+  // the held transfer.
   task automatic reset_block(input int cycles, input bit first_write, input logic [11:0] address,
                              input logic [31:0] data, output logic [31:0] read);
     bit error;
@@ -505,17 +507,90 @@ module tb_regs_spec #(
       penable <= 1'b0;
       step();
       penable <= 1'b1;
-      step(cycles - 2);
+      step(cycles - 1);
+
+      // Release the reset under the held access phase
+      rst_n <= 1'b1;
+      step();
+      if (pready !== 1'b1 || pslverr !== 1'b1)
+        fail($sformatf("write held through the reset: pready %b pslverr %b", pready, pslverr));
       psel    <= 1'b0;
       penable <= 1'b0;
-      step();
     end else begin
       step(cycles);
+      rst_n <= 1'b1;
     end
-    rst_n <= 1'b1;
     apb(first_write, address, data, 4'hF, read, error);
     if (error !== 1'b0) fail("pslverr on the first access after reset");
-    $display("tb: reset held %0d cycles, access in the first cycle after it done", cycles);
+    $display("tb: reset held %0d cycles, access right after it done", cycles);
+  endtask
+
+  // One access held through a reset: setup phase in cycle c (in reset or
+  // not), reset in c+1 to c+4 with the access phase held, completion in c+5
+  task automatic access_held(input bit setup_in_reset, input bit write,
+                             input logic [11:0] address, input logic [31:0] data);
+    string what;
+    what = $sformatf("%s %03h held through a reset%s", write ? "write of" : "read of", address,
+                     setup_in_reset ? " from its setup phase" : "");
+    rst_n   <= !setup_in_reset;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= write ? 4'hF : 4'd0;
+    pprot   <= 3'($urandom);
+    step();
+    rst_n   <= 1'b0;
+    penable <= 1'b1;
+    step(4);
+    rst_n <= 1'b1;
+    step();
+    if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== 32'd0)
+      fail($sformatf("%s: pready %b pslverr %b data %08h, expected an error with data 0", what,
+                     pready, pslverr, prdata));
+    else $display("tb: %s completed with an error", what);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Held accesses complete with an error and no effect, and the next access works
+  task automatic check_reset_held();
+    logic [31:0] value;
+    bit error;
+    for (int round = 0; round < 2; round++) begin
+      $display("tb: accesses held through a reset, setup phase %s", round ? "in reset" : "before it");
+
+      access_held(round, 1'b0, ID, 0);
+      expect_reg(ID, 32'h4252_4B52, "ID right after a held read");
+
+      access_held(round, 1'b0, CLUTTER, 0);
+      expect_reg(CLUTTER, 5, "CLUTTER right after a held read");
+
+      access_held(round, 1'b0, 12'hFFC, 0);
+      apb(1'b0, 12'hFFC, '0, '0, value, error);
+      if (error !== 1'b1 || value !== 0)
+        fail($sformatf("unmapped FFC right after a held read: data %08h pslverr %b", value, error));
+
+      access_held(round, 1'b1, RAMP_SPACING, 77_777);
+      reset_expectations();
+      expect_reg(RAMP_SPACING, expected_rw[RAMP_SPACING], "RAMP_SPACING after a held write");
+      write_reg(RAMP_SPACING, 77_777);
+      expect_reg(RAMP_SPACING, 77_777, "RAMP_SPACING written right after a held write");
+
+      access_held(round, 1'b1, CTRL, 1);
+      expect_reg(CTRL, 0, "CTRL after a held write");
+      step(20);
+      expect_reg(STATUS, 0, "STATUS after a held write of CTRL");
+      expect_reg(RAMP_SPACING, expected_rw[RAMP_SPACING], "RAMP_SPACING after a reset");
+    end
+
+    reset_expectations();
+    check_all("after the held accesses");
+
+    // A run still starts from a normal write
+    start_run();
+    stop_and_drain();
   endtask
 
   // ------------------------------------------------------------------
@@ -1582,6 +1657,7 @@ module tb_regs_spec #(
       "stop-after": check_hop_boundary_stop(2);
       "reset": check_saturation_and_reset(6);
       "reset-short": check_saturation_and_reset(1);
+      "reset-held": check_reset_held();
       "w1c": check_clear_meets_set();
       "irq": check_irq_delay();
       "anchored": check_anchored();
