@@ -13,6 +13,7 @@ from fifo import COLUMN_DELAY, RECORD_DELAY, Sink, run_fifo
 from ingest import ingest
 from regs import IRQ_ALARM, IRQ_CANDIDATE, IRQ_HOP_DONE, RegisterFile, StatusBits
 from rfft import range_profiles
+from slot_reads import SlotLog
 from timeline import Timeline
 from track import FREE, LIVE, Entry, TrackSlot, cfar_peaks, track_hop
 
@@ -187,6 +188,7 @@ class Run:
         self.ring_lines = []
         state = [SlotState() for _ in range(build.slots)]
         self.tracker = [TrackSlot() for _ in range(build.slots)]
+        self.slot_log = SlotLog(build.slots)
         table = None
         params = None
 
@@ -211,11 +213,17 @@ class Run:
                 table = self._initial_table(hop_params)
                 for s in state:
                     s.clear()
+                for i, entry in enumerate(table):
+                    self.slot_log.table(self.start, i, entry, True)
             else:
                 new_table = self._next_table(table, params)
+                swap = self.timeline.pace.swap(h) if self.timeline.pace is not None else None
                 for i in range(build.slots):
-                    if new_table[i].generation != table[i].generation:
+                    cleared = new_table[i].generation != table[i].generation
+                    if cleared:
                         state[i].clear()
+                    if swap is not None:
+                        self.slot_log.table(swap, i, new_table[i], cleared)
                 table = new_table
             params = hop_params
 
@@ -291,6 +299,7 @@ class Run:
                 decided = release
                 if self.timeline.pace is not None and h in self.timeline.pace.hop_v:
                     decided = self.timeline.pace.hop_v[h] + 593 + 128 * i + 3
+                self.slot_log.decision(decided - 1, i, s.state)
                 if alarm_entered:
                     self.status.irq(IRQ_ALARM, decided)
                 if candidate_entered:

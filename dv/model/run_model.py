@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from common import ModelError, hexw, pack_complex  # noqa: E402
 from model import Model  # noqa: E402
 from regs import ERR_NAMES  # noqa: E402
+from slot_reads import expected_reads  # noqa: E402
 
 
 def write_lines(path, lines):
@@ -73,6 +74,12 @@ def write_outputs(model, out):
     lines += [f"ERR_COUNT {e} {model.err_counts[e]}" for e in range(len(ERR_NAMES))]
     lines.append(f"IRQ_STATUS {model.irq_status:08x}")
     write_lines(out / "exp_status.txt", lines)
+
+    # Periodic reads of the slot registers
+    if "state_reads" in model.options:
+        reads = expected_reads(model)
+        write_lines(out / "exp_reads.txt", reads)
+        model.log(f"{len(reads)} slot register reads predicted")
 
 
 def main():

@@ -280,6 +280,13 @@ def main():
                    "interval": interval, "tol": tol, "first_strobe": first,
                    "end": end, "budget": budget}
         entries.update(flags)
+
+        # Periodic slot register reads, from a hop-relative cycle up to the stop
+        if "state_reads" in spec:
+            reads = spec["state_reads"]
+            first = resolve_cycle(reads["from"], schedule, spacing, tol, ramps_per_hop)
+            last = resolve_cycle(reads.get("to", end), schedule, spacing, tol, ramps_per_hop)
+            entries["state_reads"] = f"{first} {min(last, end)} {reads.get('every', 150)}"
         for key, value in entries.items():
             handle.write(f"{key} {value}\n")
 

@@ -342,6 +342,53 @@ module tb_rsp #(
   endtask
 
   // ------------------------------------------------------------------
+  // Register reads at the cycles the model predicts them for
+
+  longint      read_setup[$];
+  logic [11:0] read_addr[$];
+  string       exp_reads[$];
+  int          read_next = 0;
+  int          fd_reads;
+
+  task automatic load_reads();
+    fields_t words;
+    load_lines("exp_reads.txt", exp_reads, 1'b0);
+    foreach (exp_reads[i]) begin
+      words = split(exp_reads[i]);
+      read_setup.push_back(words[0].atoi());
+      read_addr.push_back(words[1].atohex());
+    end
+    fd_reads = $fopen({case_dir, "/act_reads.txt"}, "w");
+    if (exp_reads.size() > 0) $display("tb: %0d timed register reads", exp_reads.size());
+  endtask
+
+  // Check a read whose access phase just ended, then drive the next one
+  task automatic drive_reads(longint cycle);
+    if (read_next < read_setup.size() && read_setup[read_next] == cycle - 2) begin
+      if (pready !== 1'b1 || pslverr !== 1'b0) begin
+        $display("ERROR: timed read of %03h at cycle %0d: pready %b pslverr %b",
+                 read_addr[read_next], cycle - 2, pready, pslverr);
+        errors++;
+      end
+      score("slot reads", exp_reads,
+            $sformatf("%0d %03h %08h", cycle - 2, read_addr[read_next], prdata), fd_reads);
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      read_next++;
+    end
+    if (read_next < read_setup.size()) begin
+      if (read_setup[read_next] == cycle) begin
+        paddr   <= read_addr[read_next];
+        pwrite  <= 1'b0;
+        psel    <= 1'b1;
+        penable <= 1'b0;
+      end else if (read_setup[read_next] == cycle - 1) begin
+        penable <= 1'b1;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // Timed drive of one cycle, called right after the edge that starts it
 
   logic [2:0] post_reset_step = 3'd0;
@@ -442,6 +489,8 @@ module tb_rsp #(
         post_reset_step <= 3'd0;
       end
     end
+
+    drive_reads(cycle);
 
     // Sink readiness
     evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct, in_stall(cycle, 1'b0));
@@ -949,6 +998,7 @@ module tb_rsp #(
     load_lines("exp_status.txt", exp_status, 1'b1);
     note_final_records();
     open_outputs();
+    load_reads();
     $display("tb: %0d ADC lines, %0d timed writes, expecting %0d records, %0d columns, %0d ring samples, %0d chirps",
              adc_cycle.size(), apb_cycle.size(), exp_records.size(), exp_columns.size(),
              exp_ring.size(), exp_chirps.size());
@@ -1001,6 +1051,16 @@ module tb_rsp #(
       $display("tb: %s %0d matched, %0d mismatched", streams[i],
                matched.exists(streams[i]) ? matched[streams[i]] : 0,
                mismatches.exists(streams[i]) ? mismatches[streams[i]] : 0);
+    if (read_setup.size() > 0)
+      $display("tb: slot reads %0d matched, %0d mismatched, %0d not made",
+               matched.exists("slot reads") ? matched["slot reads"] : 0,
+               mismatches.exists("slot reads") ? mismatches["slot reads"] : 0,
+               read_setup.size() - read_next);
+    if (read_next < read_setup.size()) begin
+      errors++;
+      $display("ERROR: %0d timed reads not made, the first at cycle %0d",
+               read_setup.size() - read_next, read_setup[read_next]);
+    end
     if (pending() > 0) begin
       errors++;
       $display("ERROR: missing records %0d, columns %0d, ring %0d, cv %0d, hop power %0d, chirps %0d",
@@ -1020,6 +1080,7 @@ module tb_rsp #(
     $fclose(fd_hp);
     $fclose(fd_chirps);
     $fclose(fd_timing);
+    $fclose(fd_reads);
     finished = 1'b1;
     if (errors > 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
