@@ -42,6 +42,9 @@ The model writes its results into the same folder:
      - T_end(h) of every completed hop
    * - ``exp_status.txt``
      - ``ERR_STATUS``, ``ERR_COUNT`` and ``IRQ_STATUS``
+   * - ``exp_reads.txt``
+     - For a case with ``state_reads``, each timed register read as its
+       setup cycle, address and expected value (see Slot register reads)
 
 The model prints its progress and ends with ``model: PASS``. It exits with a
 non-zero status and a ``model: FAIL`` line when it cannot decide an
@@ -309,3 +312,23 @@ limits above stop a case long before it. None makes a first chirp wait for
 the tracker's hold of a hop-power bank either. Worked through by hand, that
 hold ends long before the next hop of the same parity starts, because the
 16 NUM_TX ramp slots of the hop between take far longer than B + 2 cycles.
+
+Slot register reads
+-------------------
+
+A case with ``state_reads FIRST LAST EVERY`` in ``case.txt`` (written by the
+plant from the case's ``state_reads`` entry) gets a read of ``SLOT_STATE[0]``
+with its setup phase in every EVERY-th cycle from FIRST to below LAST, each
+followed three cycles later by a read of ``ALARM_SLOTS``. A read pair that
+would come within four cycles of a timed write is left out. The case must be
+paced, with one run and no reset, because the cycles come from the pacing.
+
+``dv/model/slot_reads.py`` logs every change of the slot registers with the
+cycle at whose end it takes effect (Events in the interface specification).
+At the swap of hop h, in cycle b(16h), the live and manual flags, generation,
+range start, span and angle change, and a slot with a new generation or not
+live returns to MONITOR with HELD and its ``ALARM_SLOTS`` bit clear. The
+event state after each decision takes effect in cycle f + 2, with
+f = V(h) + 593 + 128s. A read returns the changes logged for cycles before
+its setup cycle. The testbench drives the reads from ``exp_reads.txt`` and
+scores them as the stream "slot reads".

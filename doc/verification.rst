@@ -1276,9 +1276,11 @@ byte strobes where stated. It holds its own copy of the register table
 (offsets, access types, reset values per build and every field limit), typed
 from the specification and not read from the header or the model. Each part
 is a make target per build (``make test-regs-spec-map-small``) and starts
-with its own reset, during which an access phase is held, the ADC lanes
-toggle and ``pready``, ``irq`` and both ``tvalid`` must stay low. The first
-access has its setup phase in the first cycle after the reset. The runs use a
+with its own reset, during which the ADC lanes toggle and ``pready``, ``irq``
+and both ``tvalid`` must stay low. A write of ``CLUTTER`` begun in the reset
+is held in its access phase through the release, as an APB4 master keeps a
+transfer it has begun, and must complete in the first cycle after the reset
+with ``pslverr`` high. The next access follows it at once. The runs use a
 ramp spacing of 2,000 cycles (small build) or 3,000 (large build), a
 tolerance of 16 and slot 0 manual, and the watchdog stops a part at 800,000
 cycles (2,000,000 for ``busy``). Each part took 1 to 15 s, run one at a time
@@ -1359,9 +1361,22 @@ testbench takes ``K_CLUT`` (38 small, 45 large) from the specification.
        record sink has taken one beat of a record and a column sink with
        random backpressure is part way through a column. The first access
        after it reads a STRAY count of 0, no beat leaves either stream for
-       3 L_DEC cycles, and every register reads its reset value
+       3 L_DEC cycles, and every register reads its reset value, so the
+       ``CLUTTER`` write held through the reset has no effect
    * - ``reset-short``
-     - The same with the reset held for one cycle only
+     - The same with the reset held for one cycle and no access in it, so
+       the first access has its setup phase in the first cycle after the
+       reset
+   * - ``reset-held``
+     - With the block idle, a transfer whose setup phase is in cycle c, a
+       reset from c + 1 to c + 4 with the access phase held, and the release
+       in c + 5: reads of ``ID``, of ``CLUTTER`` (never written) and of the
+       unmapped word 0xFFC, and writes of 77,777 to ``RAMP_SPACING`` and of
+       1 to ``CTRL``. Each completes in c + 5 with ``pslverr`` high and read
+       data 0, and the access that follows at once returns the normal
+       result. ``RAMP_SPACING`` and ``CTRL`` keep their reset values and no
+       run starts. The same again with the setup phase also in reset, then
+       every register against its reset value and a normal run start
    * - ``w1c``
      - For STRAY (a sample set), EARLY (a stray strobe), WRONG_TX (a strobe
        in a window with the other TX), MISSING (a slot left out, set in
@@ -1455,6 +1470,27 @@ from the hop of the model's last record.
      - ``top-large-fall-held`` without its case checks, ending with tracked
        slots in CANDIDATE and ALARM and three slots free, read through
        ``SLOT_STATE`` and ``ALARM_SLOTS``
+     -
+   * - ``top-small-slot-state-swap``
+     - 12 and 19
+     - 485,825 and 754,625
+     - Two cases, each with ``SLOT_STATE[0]`` and ``ALARM_SLOTS`` read every
+       150 cycles against the model (see the model's Slot register reads).
+       In the first, slot 0 is manual on a walker and reaches MOTION
+       (``MOTION_ON`` and ``MOTION_OFF`` 0x6000), and ``SLOT_CFG0`` is written
+       with MANUAL clear during hop 8, so the swap of hop 10 frees the slot
+       with a new generation. In the second, slot 0 is manual on the
+       faller of ``top-small-fall-status`` and in ALARM when MANUAL is
+       cleared during hop 15, so the swap of hop 17 frees it. From each swap
+       the slot must read MONITOR with HELD and its ``ALARM_SLOTS`` bit
+       clear.
+     -
+   * - ``top-large-slot-state-swap``
+     - 12 and 21
+     - 1,185,477 and 2,049,477
+     - The same in the large build. The faller reaches ALARM with
+       ``STILL_HOPS`` at 1, MANUAL is cleared during hop 17 and the swap of
+       hop 19 frees the slot.
      -
    * - ``top-small-load-edges``
      - 6
