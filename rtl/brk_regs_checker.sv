@@ -54,12 +54,13 @@ module brk_regs_checker #(
 
   // Held transfer. An access phase with no setup phase since the reset ended
   // completes in the first cycle after the reset, so these two leave in_reset
-  // out of their disable condition.
+  // out of their disable condition and take the sampled rst_n instead, which
+  // the disable condition reads only after the edge that releases the reset.
   logic setup_seen;
 
   always_ff @(posedge clk) setup_seen <= rst_n && s_apb_psel && !s_apb_penable;
 
-  wire held_access = s_apb_psel && s_apb_penable && !setup_seen;
+  wire held_access = rst_n && s_apb_psel && s_apb_penable && !setup_seen;
 
   a_held_response :
   assert property (@(posedge clk) disable iff (!rst_n) held_access |-> s_apb_pslverr && s_apb_prdata == 32'd0)
