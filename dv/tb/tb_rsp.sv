@@ -640,7 +640,7 @@ module tb_rsp #(
     if (!rst_n) begin
       column_beat = 0;
     end else if (spec_tvalid && spec_tready) begin
-      if (column_beat == 0 && spec_tdata[13]) covered["valid column streamed"]++;
+      if (column_beat == 1 && spec_tdata[13]) covered["valid column streamed"]++;
       column_beats[column_beat] = spec_tdata;
       if (column_beat == 129) begin
         line = "";
