@@ -245,7 +245,7 @@ without error and changes nothing.
      - RO
      - no
      - 0
-     - [S-1:0] slot i is in the alarm state
+     - [S-1:0] slot i is in the alarm state (update cycles under Events)
    * - 0x040 + 4e
      - ``ERR_COUNT[e]``, e = 0 to 11
      - RO
@@ -360,7 +360,8 @@ without error and changes nothing.
      - no
      - 0
      - [0] LIVE, [1] MANUAL, [2] HELD, [6:4] event state, [15:8] generation,
-       [23:16] range start, [27:24] angle, [31:28] span
+       [23:16] range start, [27:24] angle, [31:28] span (update cycles under
+       Events)
 
 ``SLOT_CFG`` and ``SLOT_STATE`` exist for s below S; the addresses of the
 other slots are unmapped.
@@ -889,6 +890,39 @@ would mean alarming on those too. Software that must report a person who
 stays on the floor can follow the slot's energy and position over time.
 
 A slot in CANDIDATE, STILL_CHECK or ALARM is held (see Tracker).
+
+The return to MONITOR is made at the track-table swap. When the swap in cycle
+b gives a slot a new generation or leaves it not live, the slot's event state
+becomes MONITOR with its candidate timer and stillness count at zero at the end
+of cycle b, and its HELD and ``ALARM_SLOTS`` bits clear at the same time. The
+swap of hop h is in cycle F(h - 1) + 4 or later (see Below the minimum
+spacing), after every decision of hop h - 1, so the slot's next decision
+starts from MONITOR and the records do not depend on the clearing.
+
+The fields of ``SLOT_STATE`` and ``ALARM_SLOTS`` change at the end of the
+cycles below, where b is the cycle of the swap (the cycle in which the
+beamformer starts the hop's first slow-time sample) and f is the cycle in which
+the slot's feature set leaves (see Status and errors). A read whose setup
+phase is in b + 1 or f + 3 returns the new value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - End of cycle
+   * - LIVE, MANUAL, generation, range start, span and angle
+     - b
+   * - Event state, HELD and the slot's ``ALARM_SLOTS`` bit
+     - f + 2 of the slot's decision, one cycle before ALARM and CANDIDATE are
+       set, and b when the swap gives the slot a new generation or leaves it
+       not live
+
+The tracker reads the held flags only in its association step for hop h,
+which waits for hop h's decisions and ends before the swap of hop h + 1.
+Every decision of hop h comes after the swap of hop h, and a slot that this
+swap renewed or left not live starts its decision from MONITOR. The tracker
+therefore sees the held flags as they stand after hop h's decisions, and the
+clearing at the swap does not change them for any hop.
 
 
 Track table
