@@ -922,7 +922,8 @@ which waits for hop h's decisions and ends before the swap of hop h + 1.
 Every decision of hop h comes after the swap of hop h, and a slot that this
 swap renewed or left not live starts its decision from MONITOR. The tracker
 therefore sees the held flags as they stand after hop h's decisions, and the
-clearing at the swap does not change them for any hop.
+clearing at the swap does not change them for any hop whose decisions are
+made.
 
 
 Track table
