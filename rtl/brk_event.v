@@ -16,6 +16,7 @@ module brk_event #(
     input  wire [    `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
     input  wire                                     feat_valid,
     input  wire [                  `BRK_FEAT_W-1:0] feat_data,
+    input  wire [      `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
     output wire                                     m_axis_evt_tvalid,
     input  wire                                     m_axis_evt_tready,
     output wire [              `BRK_EVT_DATA_W-1:0] m_axis_evt_tdata,
@@ -36,7 +37,7 @@ module brk_event #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
-  localparam COUNT_W = 12;
+  localparam COUNT_W = `BRK_EV_COUNT_W;
   localparam STATE_W = `BRK_EV_STATE_W;
   localparam QUEUE = 2;
   localparam FIFO_DEPTH = 64;
@@ -123,10 +124,7 @@ module brk_event #(
   reg  [         COUNT_W-1:0] f2_still_lim_reg;
   reg                         f2_still_zero_reg;
 
-  // Per-slot decision state
-  reg  [         STATE_W-1:0] state_reg          [      0:NUM_SLOTS-1];
-  reg  [         COUNT_W-1:0] count_reg          [      0:NUM_SLOTS-1];
-  reg  [           GEN_W-1:0] gen_reg            [      0:NUM_SLOTS-1];
+  // Staged records
   reg  [           REC_W-1:0] stage_mem          [0:QUEUE*NUM_SLOTS-1];
 
   // Release
@@ -168,16 +166,11 @@ module brk_event #(
   wire [           GEN_W-1:0] f3_gen;
   wire                        f3_live;
   wire                        f3_column;
-  wire [         STATE_W-1:0] cur_state;
-  wire [         COUNT_W-1:0] cur_count;
-  wire [           GEN_W-1:0] cur_gen;
-  wire                        fresh;
+  wire [       NUM_SLOTS-1:0] table_live;
+  wire [       NUM_SLOTS-1:0] table_parity;
   wire [         STATE_W-1:0] base_state;
-  wire [         COUNT_W-1:0] base_count;
-  wire                        cand_expired;
-  wire                        still_expired;
-  reg  [         STATE_W-1:0] next_state;
-  reg  [         COUNT_W-1:0] next_count;
+  wire [         STATE_W-1:0] next_state;
+  wire [         COUNT_W-1:0] next_count;
   wire                        alarm_entered;
   wire                        candidate_entered;
   wire [           REC_W-1:0] record;
@@ -344,84 +337,46 @@ module brk_event #(
   assign f3_live = f2_data_reg[FT_LIVE-FT_SLOT_LSB];
   assign f3_column = f2_data_reg[FT_VALID-FT_SLOT_LSB];
 
-  assign cur_state = state_reg[f3_slot];
-  assign cur_count = count_reg[f3_slot];
-  assign cur_gen = gen_reg[f3_slot];
-
-  // A slot that is not live or has a new generation starts from MONITOR
-  assign fresh = ~f3_live | (f3_gen != cur_gen);
-  assign base_state = fresh ? EV_MONITOR : cur_state;
-  assign base_count = fresh ? {COUNT_W{1'b0}} : cur_count;
-  assign cand_expired = f2_cand_zero_reg | (base_count >= f2_cand_lim_reg);
-  assign still_expired = f2_still_zero_reg | (base_count >= f2_still_lim_reg);
-
-  always @* begin
-    next_state = base_state;
-    next_count = base_count;
-    if (f3_live && f3_column) begin
-      case (base_state)
-        EV_MONITOR: begin
-          if (f2_on_reg) next_state = EV_MOTION;
-        end
-        EV_MOTION: begin
-          if (f2_swing_reg) begin
-            next_state = EV_CANDIDATE;
-            next_count = {COUNT_W{1'b0}};
-          end else if (f2_off_reg) begin
-            next_state = EV_MONITOR;
-          end
-        end
-        EV_CANDIDATE: begin
-          if (f2_still_in_reg) begin
-            next_state = EV_STILL;
-            next_count = {COUNT_W{1'b0}};
-          end else if (cand_expired) begin
-            next_state = EV_MOTION;
-            next_count = {COUNT_W{1'b0}};
-          end else begin
-            next_count = base_count + 1'b1;
-          end
-        end
-        EV_STILL: begin
-          if (f2_still_out_reg) begin
-            next_state = EV_MOTION;
-            next_count = {COUNT_W{1'b0}};
-          end else if (f2_still_in_reg && still_expired) begin
-            next_state = EV_ALARM;
-            next_count = {COUNT_W{1'b0}};
-          end else if (f2_still_in_reg) begin
-            next_count = base_count + 1'b1;
-          end
-        end
-        EV_ALARM: begin
-          if (f2_on_reg) next_state = EV_MOTION;
-        end
-        default: begin
-          next_state = EV_MONITOR;
-          next_count = {COUNT_W{1'b0}};
-        end
-      endcase
+  // Live flag and lowest generation bit of each table entry
+  genvar t;
+  generate
+    for (t = 0; t < NUM_SLOTS; t = t + 1) begin : g_table
+      assign table_live[t]   = track_table[TT_W*t+TT_LIVE];
+      assign table_parity[t] = track_table[TT_W*t+TT_GEN_LSB];
     end
-  end
+  endgenerate
+
+  brk_event_state #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_state (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_start    (run_start),
+      .table_live   (table_live),
+      .table_parity (table_parity),
+      .update       (f3_valid),
+      .update_slot  (f3_slot),
+      .update_live  (f3_live),
+      .update_column(f3_column),
+      .motion_on    (f2_on_reg),
+      .motion_off   (f2_off_reg),
+      .still_in     (f2_still_in_reg),
+      .still_out    (f2_still_out_reg),
+      .swing        (f2_swing_reg),
+      .cand_limit   (f2_cand_lim_reg),
+      .cand_zero    (f2_cand_zero_reg),
+      .still_limit  (f2_still_lim_reg),
+      .still_zero   (f2_still_zero_reg),
+      .base_state   (base_state),
+      .next_state   (next_state),
+      .next_count   (next_count),
+      .slot_state   (slot_state),
+      .slot_held    (slot_held),
+      .alarm_slots  (alarm_slots)
+  );
 
   assign alarm_entered = (next_state == EV_ALARM) && (base_state != EV_ALARM);
   assign candidate_entered = (next_state == EV_CANDIDATE) && (base_state != EV_CANDIDATE);
-
-  integer slot;
-
-  always @(posedge clk) begin
-    if (!rst_n || run_start) begin
-      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-        state_reg[slot] <= EV_MONITOR;
-        count_reg[slot] <= {COUNT_W{1'b0}};
-        gen_reg[slot]   <= {GEN_W{1'b0}};
-      end
-    end else if (f3_valid) begin
-      state_reg[f3_slot] <= next_state;
-      count_reg[f3_slot] <= next_count;
-      gen_reg[f3_slot]   <= f3_gen;
-    end
-  end
 
   // Stage the record until the hop is released
   assign record[R_GEN+:GEN_W] = f3_gen;
@@ -607,16 +562,5 @@ module brk_event #(
   assign evt_drop = drop_reg;
   assign last_hop = last_hop_reg;
   assign busy = (|entry_valid_reg) | rel_active_reg | beat_valid_reg | f1_valid_reg | f2_valid_reg;
-
-  genvar s;
-  generate
-    for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
-      wire [STATE_W-1:0] state;
-      assign state = state_reg[s];
-      assign slot_state[STATE_W*s+:STATE_W] = state;
-      assign slot_held[s] = (state == EV_CANDIDATE) | (state == EV_STILL) | (state == EV_ALARM);
-      assign alarm_slots[s] = state == EV_ALARM;
-    end
-  endgenerate
 
 endmodule

@@ -7,24 +7,31 @@ module brk_event_checker #(
     parameter SAMPLES_PER_RAMP = 512,
     parameter NUM_SLOTS        = 8
 ) (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         run_start,
-    input wire                         feat_valid,
-    input wire [      `BRK_FEAT_W-1:0] feat_data,
-    input wire                         m_axis_evt_tvalid,
-    input wire                         m_axis_evt_tready,
-    input wire [  `BRK_EVT_DATA_W-1:0] m_axis_evt_tdata,
-    input wire                         m_axis_evt_tlast,
-    input wire                         update,
-    input wire [`BRK_SLOT_FIELD_W-1:0] update_slot,
-    input wire                         update_fresh,
-    input wire [  `BRK_EV_STATE_W-1:0] update_base,
-    input wire [  `BRK_EV_STATE_W-1:0] update_next,
-    input wire                         fifo_wr,
-    input wire                         beat_first,
-    input wire                         drop_hold,
-    input wire [                  6:0] fifo_count
+    input wire                                     clk,
+    input wire                                     rst_n,
+    input wire                                     run_start,
+    input wire                                     feat_valid,
+    input wire [                  `BRK_FEAT_W-1:0] feat_data,
+    input wire [      `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
+    input wire [`BRK_SLOT_STATES_W(NUM_SLOTS)-1:0] slot_state,
+    input wire [                    NUM_SLOTS-1:0] slot_held,
+    input wire [                    NUM_SLOTS-1:0] alarm_slots,
+    input wire [                              1:0] entry_valid,
+    input wire                                     busy,
+    input wire                                     m_axis_evt_tvalid,
+    input wire                                     m_axis_evt_tready,
+    input wire [              `BRK_EVT_DATA_W-1:0] m_axis_evt_tdata,
+    input wire                                     m_axis_evt_tlast,
+    input wire                                     update,
+    input wire [            `BRK_SLOT_FIELD_W-1:0] update_slot,
+    input wire [                   `BRK_GEN_W-1:0] update_gen,
+    input wire                                     update_live,
+    input wire [              `BRK_EV_STATE_W-1:0] update_base,
+    input wire [              `BRK_EV_STATE_W-1:0] update_next,
+    input wire                                     fifo_wr,
+    input wire                                     beat_first,
+    input wire                                     drop_hold,
+    input wire [                              6:0] fifo_count
 );
 
   `include "brk_defs.vh"
@@ -37,6 +44,24 @@ module brk_event_checker #(
 
   always_ff @(posedge clk) in_reset <= !rst_n;
 
+  // Table entries of the cycle before, for the slots that a swap renews
+  logic [    GEN_W-1:0] table_gen  [NUM_SLOTS];
+  logic [    GEN_W-1:0] past_gen   [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] table_live;
+  logic [NUM_SLOTS-1:0] renewed;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      table_gen[slot]  = track_table[TT_W*slot+TT_GEN_LSB+:GEN_W];
+      table_live[slot] = track_table[TT_W*slot+TT_LIVE];
+      renewed[slot]    = !table_live[slot] || table_gen[slot] != past_gen[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) past_gen[slot] <= table_gen[slot];
+  end
+
   // No ALARM without CANDIDATE then STILL_CHECK in the same generation
   logic [NUM_SLOTS-1:0] saw_candidate;
   logic [NUM_SLOTS-1:0] saw_still;
@@ -45,11 +70,14 @@ module brk_event_checker #(
     if (!rst_n || run_start) begin
       saw_candidate <= '0;
       saw_still     <= '0;
-    end else if (update) begin
-      if (update_fresh) begin
-        saw_candidate[update_slot] <= update_next == EV_CANDIDATE;
-        saw_still[update_slot]     <= 1'b0;
-      end else begin
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (renewed[slot]) begin
+          saw_candidate[slot] <= 1'b0;
+          saw_still[slot]     <= 1'b0;
+        end
+      end
+      if (update) begin
         if (update_next == EV_CANDIDATE) saw_candidate[update_slot] <= 1'b1;
         if (update_next == EV_STILL && saw_candidate[update_slot]) saw_still[update_slot] <= 1'b1;
         if (update_next == EV_MONITOR || update_next == EV_MOTION) begin
@@ -63,8 +91,48 @@ module brk_event_checker #(
   a_alarm_after_still :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       update && update_next == EV_ALARM && update_base != EV_ALARM |->
-      !update_fresh && update_base == EV_STILL && saw_still[update_slot])
+      update_base == EV_STILL && saw_still[update_slot])
   else $error("slot %0d entered ALARM without CANDIDATE and STILL_CHECK", update_slot);
+
+  // Each decision belongs to the table in place, so it never meets a swap
+  a_update_table :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      update |-> update_gen == table_gen[update_slot] && update_live == table_live[update_slot])
+  else
+    $error(
+        "slot %0d decided with generation %0d against the table's %0d",
+        update_slot,
+        update_gen,
+        table_gen[update_slot]
+    );
+
+  // Pending hops are all free when a run starts
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      run_start |-> entry_valid == 2'b00 && !busy)
+  else $error("run start with pending-hop entries %b", entry_valid);
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SLOTS; s++) begin : g_slot
+      // The renewal test reads only the lowest generation bit
+      a_gen_step :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+          table_gen[s] == past_gen[s] || table_gen[s] == past_gen[s] + 1'b1)
+      else $error("slot %0d generation moved from %0d to %0d", s, past_gen[s], table_gen[s]);
+
+      a_renewed_monitor :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+          renewed[s] |-> slot_state[3*s+:3] == EV_MONITOR && !slot_held[s] && !alarm_slots[s])
+      else $error("slot %0d renewed by the swap reads state %0d", s, $sampled(slot_state[3*s+:3]));
+
+      a_flags :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+          slot_held[s] == (slot_state[3*s+:3] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}) &&
+          alarm_slots[s] == (slot_state[3*s+:3] == EV_ALARM))
+      else $error("slot %0d held or alarm bit disagrees with state %0d", s, slot_state[3*s+:3]);
+    end
+  endgenerate
 
   a_state_code :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) update |-> update_next <= EV_ALARM)
@@ -142,13 +210,20 @@ bind brk_event brk_event_checker #(
     .run_start        (run_start),
     .feat_valid       (feat_valid),
     .feat_data        (feat_data),
+    .track_table      (track_table),
+    .slot_state       (slot_state),
+    .slot_held        (slot_held),
+    .alarm_slots      (alarm_slots),
+    .entry_valid      (entry_valid_reg),
+    .busy             (busy),
     .m_axis_evt_tvalid(m_axis_evt_tvalid),
     .m_axis_evt_tready(m_axis_evt_tready),
     .m_axis_evt_tdata (m_axis_evt_tdata),
     .m_axis_evt_tlast (m_axis_evt_tlast),
     .update           (f3_valid),
     .update_slot      ({{(4 - SLOT_W) {1'b0}}, f3_slot}),
-    .update_fresh     (fresh),
+    .update_gen       (f3_gen),
+    .update_live      (f3_live),
     .update_base      (base_state),
     .update_next      (next_state),
     .fifo_wr          (fifo_wr),

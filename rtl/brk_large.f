@@ -48,5 +48,6 @@ rtl/brk_feat_moments.v
 rtl/brk_feat_history.v
 rtl/brk_feat_stream.v
 rtl/brk_feat.v
+rtl/brk_event_state.v
 rtl/brk_event.v
 rtl/brk_rsp.v

@@ -466,6 +466,7 @@ module brk_rsp #(
       .hop_evt_cfg      (hop_evt_cfg),
       .feat_valid       (feat_valid),
       .feat_data        (feat_data),
+      .track_table      (track_table),
       .m_axis_evt_tvalid(m_axis_evt_tvalid),
       .m_axis_evt_tready(m_axis_evt_tready),
       .m_axis_evt_tdata (m_axis_evt_tdata),

@@ -38,6 +38,7 @@
 `define BRK_COL_INFO_W 84
 `define BRK_FEAT_W 182
 `define BRK_EV_STATE_W 3
+`define BRK_EV_COUNT_W 12
 `define BRK_NUM_ERR 12
 `define BRK_ING_ERR_W 9
 

@@ -45,3 +45,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat_code.v" -match "*'normal'*"
 // The twiddle's top piece keeps only the product bits below the full width,
 // so the upper bits of its high-byte products are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_fft_twiddle.v" -match "*_high_reg'*"
+
+// The event unit takes only the live flag and the lowest generation bit of
+// each track-table entry
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_event.v" -match "*'track_table'*"

@@ -14,6 +14,7 @@ module event_formal #(
     input wire [212+17*NUM_SLOTS-1:0] hop_evt_cfg,
     input wire                        feat_valid,
     input wire [               179:0] feat_data,
+    input wire [    26*NUM_SLOTS-1:0] track_table,
     input wire                        tready
 );
 
@@ -41,6 +42,7 @@ module event_formal #(
       .hop_evt_cfg      (hop_evt_cfg),
       .feat_valid       (feat_valid),
       .feat_data        (feat_data),
+      .track_table      (track_table),
       .m_axis_evt_tvalid(tvalid),
       .m_axis_evt_tready(tready),
       .m_axis_evt_tdata (tdata),
@@ -104,15 +106,40 @@ module event_formal #(
     past_part_reg  <= rel_beat[1:0];
   end
 
+  // Table generations of the cycle before, and the slots a swap renews
+  reg  [    GEN_W-1:0] past_gen_reg [0:NUM_SLOTS-1];
+  wire [NUM_SLOTS-1:0] renewed;
+
+  genvar t;
+  generate
+    for (t = 0; t < NUM_SLOTS; t = t + 1) begin : g_table
+      wire [GEN_W-1:0] gen = track_table[TT_W*t+TT_GEN_LSB+:GEN_W];
+
+      always @(posedge clk) past_gen_reg[t] <= rst_n ? gen : {GEN_W{1'b0}};
+
+      assign renewed[t] = ~track_table[TT_W*t+TT_LIVE] | (gen != past_gen_reg[t]);
+
+      // The table leaves reset at generation 0, and a swap advances it by one at most
+      always @(*) begin
+        if (!init_reg && !past_run_reg) assume (gen == {GEN_W{1'b0}});
+        if (!init_reg && past_run_reg) assume (gen == past_gen_reg[t] || gen == past_gen_reg[t] + 1'b1);
+      end
+    end
+  endgenerate
+
+  // Each decision belongs to the table in place
+  wire [GEN_W-1:0] table_gen = track_table[TT_W*update_slot+TT_GEN_LSB+:GEN_W];
+  wire             table_live = track_table[TT_W*update_slot+TT_LIVE];
+
+  always @(*) if (update) assume (update_gen == table_gen && update_live == table_live);
+
   // Follow each slot through CANDIDATE and STILL_CHECK in its generation
   localparam [1:0] PATH_NONE = 2'd0;
   localparam [1:0] PATH_CANDIDATE = 2'd1;
   localparam [1:0] PATH_STILL = 2'd2;
 
-  reg  [GEN_W-1:0] gen_seen_reg [0:NUM_SLOTS-1];
   reg  [      1:0] path_reg     [0:NUM_SLOTS-1];
-  wire             fresh = ~update_live | (update_gen != gen_seen_reg[update_slot]);
-  wire [      1:0] path_before = fresh ? PATH_NONE : path_reg[update_slot];
+  wire [      1:0] path_before = renewed[update_slot] ? PATH_NONE : path_reg[update_slot];
   reg  [      1:0] path_after;
 
   always @(*) begin
@@ -128,13 +155,12 @@ module event_formal #(
 
   always @(posedge clk) begin
     if (!rst_n || run_start) begin
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) path_reg[slot] <= PATH_NONE;
+    end else begin
       for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-        gen_seen_reg[slot] <= {GEN_W{1'b0}};
-        path_reg[slot]     <= PATH_NONE;
+        if (renewed[slot]) path_reg[slot] <= PATH_NONE;
       end
-    end else if (update) begin
-      gen_seen_reg[update_slot] <= update_gen;
-      path_reg[update_slot]     <= path_after;
+      if (update) path_reg[update_slot] <= path_after;
     end
   end
 
@@ -157,7 +183,8 @@ module event_formal #(
           a_state_legal : assert (state <= EV_ALARM);
           a_held : assert (slot_held[s] == (state == EV_CANDIDATE || state == EV_STILL || state == EV_ALARM));
           a_alarm_slot : assert (alarm_slots[s] == (state == EV_ALARM));
-          a_gen_seen : assert (gen_seen_reg[s] == u_event.gen_reg[s]);
+          a_parity : assert (u_event.u_state.parity_reg[s] == past_gen_reg[s][0]);
+          if (renewed[s]) a_renewed_monitor : assert (state == EV_MONITOR);
           if (state == EV_CANDIDATE) a_candidate_path : assert (path_reg[s] == PATH_CANDIDATE);
           if (state == EV_STILL) a_still_path : assert (path_reg[s] == PATH_STILL);
           if (state == EV_ALARM) a_alarm_path : assert (path_reg[s] == PATH_STILL);

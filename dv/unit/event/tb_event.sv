@@ -14,6 +14,7 @@ module tb_event #(
   localparam int CYCLE_BUDGET = 2_000_000;
   localparam int FIFO_BEATS = 64;
   localparam int MAX_HOPS = 256;
+  localparam int SWAP_CYCLES = 5;
 
   // Energy codes and swings placed around the default thresholds
   localparam int NUM_LEVELS = 10;
@@ -39,6 +40,7 @@ module tb_event #(
   logic [  HOP_CFG_W-1:0] hop_evt_cfg = '0;
   logic                   feat_valid = 1'b0;
   logic [     FEAT_W-1:0] feat_data = '0;
+  logic [    TABLE_W-1:0] track_table = '0;
   logic                   tvalid;
   logic                   tready = 1'b1;
   logic [           63:0] tdata;
@@ -71,6 +73,7 @@ module tb_event #(
       .hop_evt_cfg      (hop_evt_cfg),
       .feat_valid       (feat_valid),
       .feat_data        (feat_data),
+      .track_table      (track_table),
       .m_axis_evt_tvalid(tvalid),
       .m_axis_evt_tready(tready),
       .m_axis_evt_tdata (tdata),
@@ -91,9 +94,8 @@ module tb_event #(
   // Reference state per slot
   int            model_state              [NUM_SLOTS];
   int            model_count              [NUM_SLOTS];
-  int            model_gen                [NUM_SLOTS];
-  bit            model_gen_known          [NUM_SLOTS];
   int            drive_gen                [NUM_SLOTS];
+  bit            drive_live               [NUM_SLOTS];
   int            transitions              [string];
 
   // Expected records per hop and the scoreboard
@@ -148,21 +150,16 @@ module tb_event #(
     return cfg;
   endfunction
 
-  // Spec transition table for one hop
-  task automatic decide(input int slot, input bit live, input bit valid, input int gen,
-                        input int energy, input int swing, output int state, output int count,
-                        output bit alarm_in, output bit cand_in);
+  // Spec transition table for one hop, from the state left by the last swap
+  task automatic decide(input int slot, input bit live, input bit valid, input int energy,
+                        input int swing, output int state, output int count, output bit alarm_in,
+                        output bit cand_in);
     int    base;
     int    base_count;
     string name;
     base       = model_state[slot];
     base_count = model_count[slot];
-    if (!live || !model_gen_known[slot] || model_gen[slot] != gen) begin
-      if (!live) transitions["not live"]++;
-      else if (model_gen_known[slot] && base != EV_MONITOR) transitions["new generation"]++;
-      base       = EV_MONITOR;
-      base_count = 0;
-    end
+    if (!live) transitions["not live"]++;
     state = base;
     count = base_count;
     name  = "";
@@ -223,12 +220,64 @@ module tb_event #(
       name = "invalid column";
     end
     if (name != "") transitions[name]++;
-    alarm_in              = state == EV_ALARM && base != EV_ALARM;
-    cand_in               = state == EV_CANDIDATE && base != EV_CANDIDATE;
-    model_state[slot]     = state;
-    model_count[slot]     = count;
-    model_gen[slot]       = gen;
-    model_gen_known[slot] = 1'b1;
+    alarm_in          = state == EV_ALARM && base != EV_ALARM;
+    cand_in           = state == EV_CANDIDATE && base != EV_CANDIDATE;
+    model_state[slot] = state;
+    model_count[slot] = count;
+  endtask
+
+  function automatic logic [TABLE_W-1:0] make_table();
+    logic [TABLE_W-1:0] entries;
+    entries = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      entries[TT_W*slot+TT_LIVE] = drive_live[slot];
+      entries[TT_W*slot+TT_MANUAL] = $urandom_range(0, 1);
+      entries[TT_W*slot+TT_GEN_LSB+:8] = drive_gen[slot];
+      entries[TT_W*slot+TT_RANGE_LSB+:8] = $urandom;
+    end
+    return entries;
+  endfunction
+
+  // Check the slot outputs against the reference, as a register read sees them
+  task automatic check_slots(input string when);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_state[3*slot+:3] !== model_state[slot][2:0])
+        fail($sformatf(
+             "slot %0d state %0d %s, expected %0d",
+             slot,
+             slot_state[3*slot+:3],
+             when,
+             model_state[slot]
+             ));
+      if (slot_held[slot] !== (model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}))
+        fail($sformatf("slot %0d held flag wrong %s", slot, when));
+      if (alarm_slots[slot] !== (model_state[slot] == EV_ALARM))
+        fail($sformatf("slot %0d alarm flag wrong %s", slot, when));
+    end
+  endtask
+
+  // Track-table swap: a slot renewed or left free returns to MONITOR at once
+  task automatic swap();
+    bit renew;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      renew = $urandom_range(0, 99) < 4;
+      if (renew) drive_gen[slot] = (drive_gen[slot] + 1) % 256;
+      drive_live[slot] = $urandom_range(0, 99) >= 8;
+      if (renew || !drive_live[slot]) begin
+        if (model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM})
+          transitions[renew?"swap renews a held slot" : "swap frees a held slot"]++;
+        else if (model_state[slot] != EV_MONITOR) transitions["new generation"]++;
+        model_state[slot] = EV_MONITOR;
+        model_count[slot] = 0;
+      end
+    end
+    track_table <= make_table();
+    @(negedge clk);
+    check_slots("after the swap");
+    step(SWAP_CYCLES - 1);
+    @(negedge clk);
+    check_slots("after the swap settled");
+    step();
   endtask
 
   function automatic logic [63:0] field(input logic [63:0] value, input int lsb, input int bits);
@@ -242,8 +291,7 @@ module tb_event #(
     int gen, energy, swing, state, count;
     logic [63:0] beat0, beat1, beat2, beat3;
 
-    if ($urandom_range(0, 99) < 4) drive_gen[slot] = (drive_gen[slot] + 1) % 256;
-    live   = $urandom_range(0, 99) >= 8;
+    live   = drive_live[slot];
     valid  = $urandom_range(0, 99) >= 10;
     gen    = drive_gen[slot];
     energy = LEVELS[$urandom_range(0, NUM_LEVELS-1)];
@@ -277,7 +325,7 @@ module tb_event #(
     data[FT_ENV90_LSB+:8] = $urandom;
     data[FT_SWING_LSB+:7] = swing;
 
-    decide(slot, live, valid, gen, energy, swing, state, count, alarm_in, cand_in);
+    decide(slot, live, valid, energy, swing, state, count, alarm_in, cand_in);
     predicted_alarms += alarm_in;
     predicted_candidates += cand_in;
 
@@ -322,7 +370,8 @@ module tb_event #(
     hop_evt_valid <= 1'b0;
     hop_evt_cfg   <= '0;
 
-    step(delay);
+    swap();
+    step(delay - SWAP_CYCLES);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       send_feature(hop, slot, late);
       step(30);
@@ -398,17 +447,7 @@ module tb_event #(
 
   // Slot outputs follow the decisions
   always @(posedge clk) begin
-    if (rst_n && decisions_done) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (slot_state[3*slot+:3] !== model_state[slot][2:0])
-          fail($sformatf(
-               "slot %0d state %0d, expected %0d", slot, slot_state[3*slot+:3], model_state[slot]));
-        if (slot_held[slot] !== (model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}))
-          fail($sformatf("slot %0d held flag wrong", slot));
-        if (alarm_slots[slot] !== (model_state[slot] == EV_ALARM))
-          fail($sformatf("slot %0d alarm flag wrong", slot));
-      end
-    end
+    if (rst_n && decisions_done) check_slots("after the decisions");
   end
 
   // Cycle budget
@@ -416,7 +455,11 @@ module tb_event #(
     if (cycle > CYCLE_BUDGET) $fatal(1, "cycle budget of %0d spent", CYCLE_BUDGET);
   end
 
+  // A run starts only with the unit idle and both pending-hop entries free
   task automatic start_run();
+    while (busy) step();
+    if (dut.entry_valid_reg !== 2'b00)
+      fail($sformatf("pending-hop entries %b taken at the run start", dut.entry_valid_reg));
     run_start     <= 1'b1;
     hop_evt_valid <= 1'b1;
     hop_evt_start <= 1'b1;
@@ -426,11 +469,12 @@ module tb_event #(
     hop_evt_valid <= 1'b0;
     hop_evt_start <= 1'b0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      model_state[slot]     = EV_MONITOR;
-      model_count[slot]     = 0;
-      model_gen_known[slot] = 1'b0;
-      drive_gen[slot]       = (drive_gen[slot] + 1) % 256;
+      model_state[slot] = EV_MONITOR;
+      model_count[slot] = 0;
+      drive_gen[slot]   = (drive_gen[slot] + 1) % 256;
+      drive_live[slot]  = $urandom_range(0, 1);
     end
+    track_table <= make_table();
     step();
   endtask
 
@@ -452,9 +496,12 @@ module tb_event #(
         "ALARM to MOTION",
         "not live",
         "new generation",
+        "swap renews a held slot",
+        "swap frees a held slot",
         "invalid column"
     };
     for (int slot = 0; slot < NUM_SLOTS; slot++) drive_gen[slot] = slot * 17;
+    track_table = make_table();
 
     $display("tb_event: %0d slots, L_DEC %0d", NUM_SLOTS, L_DEC);
     step(5);
