@@ -591,3 +591,25 @@ fixed at its cause, and the test that found it now passes.
        owner check still made the assertion fire in the same test, at hop 2
        sample 12.
      - ``test-top-large-cv-overrun-cut``
+   * - V-14
+     - Minor. A manual slot 0 on a walker reached MOTION (``MOTION_ON`` and
+       ``MOTION_OFF`` 0x6000), and ``SLOT_CFG[0]`` was written with MANUAL 0
+       during hop 8, so the swap of hop 10 left the slot free with a new
+       generation. ``SLOT_STATE[0]``, read every 150 cycles, returned
+       0x10000210 (not live, generation 2, MOTION) from that swap until the
+       slot's decision of hop 10. With slot 0 in ALARM when MANUAL was
+       cleared it returned 0x10000244 (not live, HELD, ALARM), and bit 0 of
+       ``ALARM_SLOTS`` stayed set for about a hop. The records were right.
+       The event unit applied the rule for a new generation or a slot that
+       is not live only when the slot's next feature set arrived, and drove
+       the slot outputs straight from its state flops.
+     - The event unit returns a slot to MONITOR with both counters zero, HELD
+       clear and its ``ALARM_SLOTS`` bit clear at the end of the swap cycle
+       that gives it a new generation or leaves it not live, and the
+       decision stage reads that state. The specification gives the update
+       cycle of every field of ``SLOT_STATE`` and ``ALARM_SLOTS`` (Events).
+       The held flags that the tracker reads after each hop's decisions do
+       not change, and the records do not change.
+     - ``test-top-small-slot-state-swap``,
+       ``test-top-large-slot-state-swap``, ``test-event_small``,
+       ``test-event_large``, ``formal-event``

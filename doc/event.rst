@@ -27,14 +27,44 @@ A feature set passes three registered stages:
 #. The energy code and the swing are compared with the entry's thresholds.
    The timer limits are kept as CAND_TIMEOUT - 1 and STILL_HOPS - 1 with a
    flag for a zero limit, so that stage 3 needs a single 12-bit compare.
-#. The slot's state, counter and generation are read and written in the same
-   cycle, and the record fields are staged.
+#. The slot's state and counter are read and written in the same cycle, and
+   the record fields are staged.
 
-The slot state lives in flops. Because the read and the write of a slot are in
-one stage, feature sets may arrive on consecutive cycles. ``decisions_done``
-pulses the cycle after the last slot of a hop is written, so ``slot_held`` is
-already up to date when the tracker sees it. ``alarm_event`` and
-``candidate_event`` pulse the cycle after a slot enters ALARM or CANDIDATE.
+The slot state lives in flops in ``brk_event_state``. Because the read and the
+write of a slot are in one stage, feature sets may arrive on consecutive
+cycles. ``decisions_done`` pulses the cycle after the last slot of a hop is
+written, so ``slot_held`` is already up to date when the tracker sees it.
+``alarm_event`` and ``candidate_event`` pulse the cycle after a slot enters
+ALARM or CANDIDATE.
+
+Slot state at the swap
+----------------------
+
+``brk_event_state`` also drives ``slot_state``, ``slot_held`` and
+``alarm_slots``. It takes the live flag and the lowest generation bit of each
+track-table entry from ``track_table`` and keeps a copy of the bit from the
+cycle before. A swap advances a generation by one at most, so in cycle b + 1
+after a swap in cycle b a slot is renewed when the two bits differ or when it
+is not live. A renewed slot reads as MONITOR with a zero counter in that
+cycle, and its flops clear at the end of it. A slot that is not live is
+cleared in every cycle.
+
+The decision stage reads the state as the outputs show it and makes no
+generation compare of its own. This relies on two rules that the bound
+checker asserts in every unit and top-level test:
+
+* every decision carries the generation and live flag of the table in place
+  (``a_update_table``), because the swap of hop h comes after every decision
+  of hop h - 1, and
+* a table generation moves by at most one from one cycle to the next
+  (``a_gen_step``).
+
+The checker also asserts that a renewed slot reads as MONITOR with HELD and
+its alarm bit clear (``a_renewed_monitor``), and that both pending-hop
+entries are free and ``busy`` is low in the cycle of a run start
+(``a_start_idle``). A run start clears the slot state but not the entries,
+because a run starts only while ``STATUS.BUSY`` is low, and ``busy`` is high
+while an entry is pending.
 
 Release
 -------
@@ -86,12 +116,16 @@ feature set is in the decision stages.
 Verification
 ------------
 
-``make test-event_small`` and ``make test-event_large`` drive feature sets and
-hop-end events directly and compare every record beat, the release cycle of
-every hop whose FIFO was empty, late hops, two pending hops, drops with a
-stalled sink and a run restart against a reference of the state table in the
-testbench. The test fails if any row of the table, the hold case, a
-generation change, a slot that is not live or an invalid column is never
-reached. The bound checker (``rtl/brk_event_checker.sv``) asserts that no
+``make test-event_small`` and ``make test-event_large`` drive feature sets,
+hop-end events and track-table swaps directly and compare every record beat,
+the release cycle of every hop whose FIFO was empty, late hops, two pending
+hops, drops with a stalled sink and a run restart against a reference of the
+state table in the testbench. At every swap a slot gets a new generation with
+a probability of 4% and is left not live with 8%. The slot outputs are
+compared in the cycle after each swap, four cycles later and after each hop's
+decisions. Before each run start the test checks that both pending-hop
+entries are free. The test fails if any row of the table, the hold case, a
+generation change, a swap that renews or frees a held slot, a slot that is
+not live or an invalid column is never reached. The bound checker (``rtl/brk_event_checker.sv``) asserts that no
 slot enters ALARM without CANDIDATE and then STILL_CHECK in the same
 generation, the stream holding rules and that records enter the FIFO whole.
