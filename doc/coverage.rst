@@ -195,7 +195,7 @@ groups:
        ``brk_rom_corr.v``
      - Every address is listed
    * - State defaults
-     - ``brk_event.v``, ``brk_stft.v``, ``brk_track.v``
+     - ``brk_event_state.v``, ``brk_stft.v``, ``brk_track.v``
      - No transition produces the unused encodings
    * - Unreachable saturations
      - ``brk_feat.v``

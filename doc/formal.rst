@@ -46,7 +46,7 @@ with other jobs. The depth is the length of the induction in cycles, or for
    * - ``event``, tasks ``small`` and ``large``
      - ``brk_event``, both builds, with the record FIFO in its RAM form
      - 4
-     - 3 s and 8 s
+     - 3 s and 6 s
    * - ``regs``, tasks ``small`` and ``large``
      - ``brk_regs``, both builds
      - 3
@@ -109,7 +109,8 @@ Properties
        CANDIDATE, STILL_CHECK and ALARM, and the alarm flag exactly in ALARM.
        A slot is in STILL_CHECK or ALARM only after CANDIDATE and then
        STILL_CHECK in the same generation, with no return to MONITOR or
-       MOTION since. A record enters the FIFO as four consecutive beats or not
+       MOTION and no swap that renews or frees the slot since. A slot that the
+       track table renews or leaves not live reads as MONITOR. A record enters the FIFO as four consecutive beats or not
        at all, no beat is written to a full FIFO, the FIFO holds whole records
        only and ``m_axis_evt_tlast`` marks the fourth beat. While
        ``tvalid`` is high and ``tready`` low, ``tvalid``, ``tdata`` and
@@ -228,6 +229,12 @@ it.
        the rule that the tracker reads a bank only while none of its words
        is owed a write and never in a cycle in which the bank is written or
        holds a write.
+   * - ``event``
+     - The track table holds generation 0 after reset, and a generation moves
+       by at most one from one cycle to the next. Every decision carries the
+       generation and live flag of the table entry in place. The checker of
+       ``brk_event`` asserts both in simulation (``a_gen_step``,
+       ``a_update_table``).
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
        starts it.
