@@ -51,7 +51,7 @@ cleared in every cycle.
 
 The decision stage reads the state as the outputs show it and makes no
 generation compare of its own. This relies on two rules that the bound
-checker asserts in every unit and top-level test:
+checker asserts in the event unit test and in every top-level test:
 
 * every decision carries the generation and live flag of the table in place
   (``a_update_table``), because the swap of hop h comes after every decision
@@ -66,10 +66,16 @@ entries are free and ``busy`` is low in the cycle of a run start
 because a run starts only while ``STATUS.BUSY`` is low, and ``busy`` is high
 while an entry is pending.
 
+The three slot outputs are combinational from the table entries, so a path
+runs from the tracker's table flops through one compare and one select in
+this unit into the register read select and the tracker's association. It is
+the unit's latest path in ``make synth-unit UNIT=brk_event BUILD=large``,
+with a worst slack of +623 ps at 600 MHz.
+
 Release
 -------
 
-The staged records of two hops are held in flops (161 bits per slot). When the
+The staged records of two hops are held in flops (163 bits per slot). When the
 head entry's counter reaches zero and all of its decisions are made, the
 release engine reads one beat a cycle. Each beat is registered once and then
 written to the record FIFO, a ``brk_fifo`` of 64 beats that synthesis maps to
