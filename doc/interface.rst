@@ -605,8 +605,9 @@ A gap keeps its slot. It writes nothing to the chirp path, the backgrounds,
 the channel vectors or the hop power. A slow-time sample is a gap if any of
 its ramps is a gap; in the large build a sample with exactly one gap ramp also
 counts as PAIR_GAP. For a gap sample every slot's ring receives a zero sample
-with its gap flag set. A hop whose last slow-time sample is a gap receives no
-tracker update.
+with its gap flag set. A hop with no complete slow-time sample receives no
+tracker update. A hop with at least one is tracked whether or not its last
+sample is a gap.
 
 The hop-end event of hop h is the cycle in which the last slot of hop h is
 resolved: the cycle of its N-th sample set for a complete chirp, or the cycle
@@ -922,13 +923,14 @@ Tracker
 ~~~~~~~
 
 The tracker runs once per hop on the hop's summed power, off the decision
-path. It is skipped for a hop whose last slow-time sample is a gap, and with
-TRACK_EN set the tracked slots then keep their state. A slot that is manual
-in a hop's set is free in the tracker's state after that hop, with its hit,
-miss and shadow counts at zero, and so is every tracked slot of a hop with
-TRACK_EN clear, whether the hop ends in a gap or not. A slot whose MANUAL is
-cleared, and every tracked slot once TRACK_EN is set again, therefore starts
-free, and only a birth makes it live.
+path. It runs for every hop whose set has TRACK_EN and that has at least one
+complete slow-time sample, whatever its other samples are. It is skipped for
+a hop with no complete slow-time sample, and with TRACK_EN set the tracked
+slots then keep their state. A slot that is manual in a hop's set is free in
+the tracker's state after that hop, with its hit, miss and shadow counts at
+zero, and so is every tracked slot of a hop with TRACK_EN clear, whatever its
+gaps. A slot whose MANUAL is cleared, and every tracked slot once TRACK_EN is
+set again, therefore starts free, and only a birth makes it live.
 
 * CA-CFAR, smallest of. For each range bin r, the leading cells are the bins
   r - GUARD - TRAIN to r - GUARD - 1 and the lagging cells the bins
@@ -942,15 +944,17 @@ free, and only a birth makes it live.
 * Peaks. A detected bin is a peak when P(r) > P(r - k) and
   P(r) >= P(r + k) for every k from 1 to PEAK, with a missing bin taken as
   0. The MAX_DET largest peaks are kept, the lower bin first on equal power.
-* Angles. For each kept peak at bin r the channel vector y(n, r) of the
-  hop's last chirps is read and D(a) = |sum over n of A(a, n) y(n, r)|^2 is
-  formed exactly for every angle bin a. The first angle a1 is the a with the
-  largest D(a), the lowest a on equal values. Angle bin a is a local maximum
-  when D(a) > D(a - 1) and D(a) >= D(a + 1), where the neighbours of the
-  end bins wrap around (the bin below -C/2 is C/2 - 1 and the bin above
-  C/2 - 1 is -C/2). The second angle a2 is the local maximum other than a1
-  with the largest D(a), the lowest a on equal values. It is kept when it
-  exists, SECOND is not 0 and 16 D(a2) >= SECOND D(a1).
+* Angles. For each kept peak at bin r the channel vector y(n, r) is read as
+  it stands at the hop end, where the group of each TX holds the hop's latest
+  complete chirp of that TX (gaps write nothing), and
+  D(a) = |sum over n of A(a, n) y(n, r)|^2 is formed exactly for every angle
+  bin a. The first angle a1 is the a with the largest D(a), the lowest a on
+  equal values. Angle bin a is a local maximum when D(a) > D(a - 1) and
+  D(a) >= D(a + 1), where the neighbours of the end bins wrap around (the
+  bin below -C/2 is C/2 - 1 and the bin above C/2 - 1 is -C/2). The second
+  angle a2 is the local maximum other than a1 with the largest D(a), the
+  lowest a on equal values. It is kept when it exists, SECOND is not 0 and
+  16 D(a2) >= SECOND D(a1).
 * Detections. Each kept peak gives the detection (r, a1), followed by
   (r, a2) when a2 is kept. Detections are numbered in this order over the
   peaks in their kept order, so there are at most 2 MAX_DET. Two occupants
@@ -1337,6 +1341,8 @@ all of the following hold:
   the run starts.
 * for the first chirp admitted in hop h, the tracker does not hold the
   hop-power bank of parity h mod 2 in cycle a.
+* for a chirp of a hop later than a hop g with a tracker run, a >= H(g), the
+  end of the channel-vector hold of hop g (see Tracker).
 
 A chirp admitted in cycle a reads its bank in cycles a + 1 to a + 2N, so the
 bank is busy until cycle a + 2N and free from a + 2N + 1. The chirp's last
@@ -1363,13 +1369,16 @@ in
 where R, F and Y are defined below. V(h) denotes v of the last sample of hop h.
 
 *Channel-vector release.* A release pulses in cycle v(m) + 1 for every sample
-m, live or gap, except for the last sample of a hop for which the tracker runs
-(see Tracker). Each release belongs to its sample m and frees only a group
-taken for sample m. A release of a gap sample therefore frees the group of a
-chirp of that sample (the live TX1 ramp of a pair whose TX0 ramp is a gap),
-and a release of an older sample never frees a group whose chirp the
-beamformer or the tracker has still to read. A group is thus never written
-between its admission and the last read of the sample it held before.
+m, live or gap, except for the last sample of a hop with a tracker run, whose
+release follows the tracker's reads (see Tracker). Each release belongs to
+its sample m and frees only a group taken for sample m. A release of a gap
+sample therefore frees the group of a chirp of that sample (the live TX1 ramp
+of a pair whose TX0 ramp is a gap), and a release of an older sample never
+frees a group whose chirp the beamformer has still to read. The tracker reads
+the latest complete chirp of each TX, which can belong to a sample released
+earlier when the hop's last sample is a gap. The hold of Tracker keeps every
+chirp of a later hop from writing before those reads end. A group is thus
+never written before the last read of the chirp it held before.
 
 In the large build a TX1 gap makes its sample a gap, whose channel vectors
 neither the beamformer nor the tracker reads. A TX1 gap of sample m issued in
@@ -1384,8 +1393,8 @@ R(h) = V(h) + 4 + 128 S. The feature set of slot s of hop h leaves in cycle
 V(h) + 593 + 128 s, the last one in F(h) = V(h) + 465 + 128 S.
 
 *Tracker.* The tracker runs for hop h when TRACK_EN is set in the hop's set and
-the hop's last slow-time sample is not a gap. For such a hop, with D the d of
-the hop's last ramp:
+the hop has at least one complete slow-time sample. For such a hop, with D
+the d of the hop's last ramp:
 
 * the hop power is complete in P(h) = D + 11, and the tracker holds the
   hop-power bank of parity h mod 2 in cycles P(h) + 1 to P(h) + B + 2,
@@ -1394,10 +1403,25 @@ the hop's last ramp:
   peaks (at most MAX_DET), ends its reads in G(h) + 1 for k = 0 and in
   G(h) + k C + 3 otherwise. The release of the hop's last sample pulses in the
   cycle after.
+* the channel-vector hold of hop h is in force in cycles T_end(h) + 1 to
+  H(h) - 1, with H(h) = max(P(h), v(n)) + 1 where n is sample 14 of hop h,
+  the second-last. No chirp of a later hop is admitted while it is in force,
+  and such a chirp can be admitted from cycle H(h).
 * the table for hop h + 1 is ready from Y(h) = F(h) + 17 S + 40.
 
-For a hop without a tracker run, no bank is held, the release of the last
-sample follows the general rule, and Y(h) = 0.
+For a hop without a tracker run, no bank or channel vector is held, the
+release of the last sample follows the general rule, and Y(h) = 0.
+
+The hold ends before the tracker's reads do. A chirp admitted in cycle a
+writes its first channel vector in cycle a + 2N + K_CLUT - 1. The tracker's
+reads of hop h end at most max(S (8C + 8) + 23, B + 40) + 8C + 3 cycles after
+H(h), which is 666 cycles in the large build and 203 in the small build, so a
+chirp admitted in H(h) or later writes after them. When the last sample is
+complete, its release comes after H(h) and already keeps the chirps of the
+next hop waiting, so the hold binds only for a hop whose last sample is a
+gap. At or above the minimum spacing it never delays an admission, including
+when the strobe of the next hop's first ramp cuts the last ramp short or
+re-anchors the timeline.
 
 *Release.* The hop-end event of hop h takes one of two pending-hop entries in
 cycle T_end(h) + 1. An entry is free again in the cycle of its hop's last
