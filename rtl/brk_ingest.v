@@ -30,11 +30,13 @@ module brk_ingest #(
     output wire                                 hop_evt_valid,
     output wire                                 hop_evt_start,
     output wire [               `BRK_HOP_W-1:0] hop_evt_hop,
-    output wire                                 hop_evt_last_gap,
+    output wire                                 hop_evt_complete,
     output wire [`BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
     input  wire                                 cv_release,
     input  wire [            `BRK_CV_TAG_W-1:0] cv_release_tag,
     input  wire [                          1:0] hp_bank_busy,
+    input  wire                                 cv_hold,
+    input  wire [            `BRK_CV_TAG_W-5:0] cv_hold_hop,
     output wire [           `BRK_ING_ERR_W-1:0] ingest_err,
     output wire                                 busy
 );
@@ -61,7 +63,7 @@ module brk_ingest #(
   wire [       11:0] rec_cause;
   wire               hop_end;
   wire [  HOP_W-1:0] hop_end_hop;
-  wire               hop_end_last_gap;
+  wire               hop_end_complete;
   wire               load_parity;
   wire [        7:0] timeline_err;
   wire [        1:0] bank_busy;
@@ -113,7 +115,7 @@ module brk_ingest #(
       .rec_cause       (rec_cause),
       .hop_end         (hop_end),
       .hop_end_hop     (hop_end_hop),
-      .hop_end_last_gap(hop_end_last_gap),
+      .hop_end_complete(hop_end_complete),
       .cfg_load        (cfg_load),
       .load_parity     (load_parity),
       .hop_number      (hop_number),
@@ -168,6 +170,8 @@ module brk_ingest #(
       .cv_release    (cv_release),
       .cv_release_tag(cv_release_tag),
       .hp_bank_busy  (hp_bank_busy),
+      .cv_hold       (cv_hold),
+      .cv_hold_hop   (cv_hold_hop),
       .desc_valid    (desc_valid),
       .desc_data     (desc_data),
       .rd_start      (rd_start),
@@ -232,7 +236,7 @@ module brk_ingest #(
   assign hop_evt_valid    = run_start | hop_end;
   assign hop_evt_start    = run_start;
   assign hop_evt_hop      = run_start ? {HOP_W{1'b0}} : hop_end_hop;
-  assign hop_evt_last_gap = ~run_start & hop_end_last_gap;
+  assign hop_evt_complete = ~run_start & hop_end_complete;
   assign hop_evt_cfg      = run_start ? hop_cfg : hop_set_reg[hop_end_hop[0]];
 
   assign ingest_err       = {clip_event, timeline_err};

@@ -27,6 +27,8 @@ module brk_ingest_desc #(
     input  wire                     cv_release,
     input  wire [`BRK_CV_TAG_W-1:0] cv_release_tag,
     input  wire [              1:0] hp_bank_busy,
+    input  wire                     cv_hold,
+    input  wire [`BRK_CV_TAG_W-5:0] cv_hold_hop,
     output wire                     desc_valid,
     output wire [  `BRK_DESC_W-1:0] desc_data,
     output wire                     rd_start,
@@ -104,10 +106,16 @@ module brk_ingest_desc #(
   wire tx_free = head_tx ? group_free[NUM_TX-1] : group_free[0];
   wire hop_power_free = ~hp_bank_busy[desc_hop_reg[0]];
 
+  // Hold back the chirps of later hops while the tracker may still read the
+  // channel vectors of a closed hop, told apart by the hop number modulo 8 as
+  // the release tags are
+  wire vectors_held = cv_hold & (desc_hop_reg[CV_TAG_W-5:0] != cv_hold_hop);
+
   // Admit a chirp only when everything its read-out writes has been released.
   // The queue drains after a stop, so every slot resolved before it is read
   // out and the last slot of a hop that ended before it reaches the tracker.
-  wire admit = head_valid & head_chirp & ~rd_active & tx_free & (~first_chirp | hop_power_free);
+  wire admit = head_valid & head_chirp & ~rd_active & tx_free & (~first_chirp | hop_power_free) &
+      ~vectors_held;
   wire issue = head_valid & (~head_chirp | admit);
 
   // Descriptor fields

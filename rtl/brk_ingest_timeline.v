@@ -33,7 +33,7 @@ module brk_ingest_timeline #(
     output wire [                        11:0] rec_cause,
     output wire                                hop_end,
     output wire [              `BRK_HOP_W-1:0] hop_end_hop,
-    output wire                                hop_end_last_gap,
+    output wire                                hop_end_complete,
     output wire                                cfg_load,
     output wire                                load_parity,
     output wire [              `BRK_HOP_W-1:0] hop_number,
@@ -279,32 +279,47 @@ module brk_ingest_timeline #(
   assign resolved_last[2] = resolved[2] & (ramp_w_reg == LAST_RAMP_M1);
   assign resolved_last[3] = resolved[3] & (ramp_w_reg == LAST_RAMP_M2);
 
-  // Track slow-time sample gaps across the resolved slots
+  // Track slow-time sample gaps and complete samples across the resolved slots
   reg     tx0_gap;
   reg     pair_gap_event;
-  reg     sample_gap_last;
+  reg     sample_complete;
+  reg     hop_complete;
+  reg     end_complete;
+  reg     hop_complete_reg;
   integer position;
 
   always @(*) begin
     tx0_gap         = tx0_gap_reg;
     pair_gap_event  = 1'b0;
-    sample_gap_last = 1'b0;
+    sample_complete = 1'b0;
+    hop_complete    = hop_complete_reg;
+    end_complete    = 1'b0;
     for (position = 0; position < 4; position = position + 1) begin
       if (resolved[position]) begin
         if (!resolved_tx1[position]) begin
-          if (resolved_last[position]) sample_gap_last = resolved_gap[position];
+          sample_complete = (NUM_TX == 1) & ~resolved_gap[position];
           tx0_gap = resolved_gap[position];
         end else begin
-          pair_gap_event = pair_gap_event | (tx0_gap ^ resolved_gap[position]);
-          if (resolved_last[position]) sample_gap_last = tx0_gap | resolved_gap[position];
+          pair_gap_event  = pair_gap_event | (tx0_gap ^ resolved_gap[position]);
+          sample_complete = ~tx0_gap & ~resolved_gap[position];
+        end
+        hop_complete = hop_complete | sample_complete;
+        if (resolved_last[position]) begin
+          end_complete = hop_complete;
+          hop_complete = 1'b0;
         end
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || timeline_reset) hop_complete_reg <= 1'b0;
+    else hop_complete_reg <= hop_complete;
+  end
+
   assign hop_end = |resolved_last;
   assign hop_end_hop = resolved_last[0] ? acq_hop_reg : hop_w_reg;
-  assign hop_end_last_gap = sample_gap_last;
+  assign hop_end_complete = end_complete;
   // A re-anchoring strobe can resolve the first slot of a hop before its
   // window opens, and that window then never opens, so load the hop's set in
   // the resolving cycle instead

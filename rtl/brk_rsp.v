@@ -117,7 +117,7 @@ module brk_rsp #(
   wire                       hop_evt_valid;
   wire                       hop_evt_start;
   wire [          HOP_W-1:0] hop_evt_hop;
-  wire                       hop_evt_last_gap;
+  wire                       hop_evt_complete;
   wire [      HOP_CFG_W-1:0] hop_evt_cfg;
   wire                       prof_valid;
   wire [       2*PROF_W-1:0] prof_data;
@@ -145,6 +145,8 @@ module brk_rsp #(
   wire                       cv_release;
   wire [       CV_TAG_W-1:0] cv_release_tag;
   wire [                1:0] hp_bank_busy;
+  wire                       cv_hold;
+  wire [       CV_TAG_W-5:0] cv_hold_hop;
 
   // Track table swap and beamformer results
   wire                       swap_req;
@@ -247,11 +249,13 @@ module brk_rsp #(
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_last_gap(hop_evt_last_gap),
+      .hop_evt_complete(hop_evt_complete),
       .hop_evt_cfg     (hop_evt_cfg),
       .cv_release      (cv_release),
       .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
+      .cv_hold         (cv_hold),
+      .cv_hold_hop     (cv_hold_hop),
       .ingest_err      (ingest_err),
       .busy            (busy_ingest)
   );
@@ -322,7 +326,7 @@ module brk_rsp #(
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_last_gap(hop_evt_last_gap),
+      .hop_evt_complete(hop_evt_complete),
       .hop_evt_cfg     (hop_evt_cfg),
       .swap_req        (swap_req),
       .swap_ack        (swap_ack),
@@ -344,6 +348,8 @@ module brk_rsp #(
       .hp_done_hop     (hp_done_hop),
       .hp_done_last_gap(hp_done_last_gap),
       .hp_bank_busy    (hp_bank_busy),
+      .cv_hold         (cv_hold),
+      .cv_hold_hop     (cv_hold_hop),
       .slot_held       (slot_held),
       .decisions_done  (decisions_done),
       .busy            (busy_track)

@@ -26,6 +26,8 @@ module brk_rsp_checker #(
     input logic                                            trk_cv_rd_en,
     input logic [`BRK_CV_AW(NUM_TX, SAMPLES_PER_RAMP)-1:0] trk_cv_rd_addr,
     input logic                                            trk_run,
+    input logic                                            trk_run_next,
+    input logic [                          `BRK_HOP_W-1:0] hop_end_hop,
     input logic                                            trk_vectors_read,
     input logic                                            run,
     input logic                                            pipeline_busy,
@@ -65,6 +67,20 @@ module brk_rsp_checker #(
   logic [        3:0] held_sample  [NUM_TX];
   logic [ NUM_TX-1:0] bf_owed;
   logic [ NUM_TX-1:0] trk_owed;
+  logic               trk_pending;
+  logic [  HOP_W-1:0] trk_hop;
+
+  // Follow the tracker run of each hop from its hop end to its last read
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      trk_pending <= 1'b0;
+    end else if (hop_end) begin
+      trk_pending <= trk_run_next;
+      trk_hop     <= hop_end_hop;
+    end else if (trk_vectors_read) begin
+      trk_pending <= 1'b0;
+    end
+  end
 
   function automatic int group_of(input logic [CV_AW-1:0] addr);
     return (NUM_TX == 2) ? int'(addr[CV_AW-1]) : 0;
@@ -145,7 +161,7 @@ module brk_rsp_checker #(
             bf_owed[group] <= 1'b0;
           end
 
-          if (bf_done[group] && bf_sample == 4'hF && trk_run) trk_owed[group] <= 1'b1;
+          if (bf_sample_end && bf_sample == 4'hF && trk_run && held[group]) trk_owed[group] <= 1'b1;
           else if (trk_vectors_read) trk_owed[group] <= 1'b0;
         end
       end
@@ -171,6 +187,39 @@ module brk_rsp_checker #(
             ),
             $sampled(
                 held_sample[group]
+            )
+        );
+
+      // The tracker reads the hop's latest complete chirp of each TX, and no
+      // chirp of a later hop writes before its reads end
+      a_cv_trk_hop_chirps :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
+          bf_sample_end && bf_sample == 4'hF && trk_run |-> held[group] && held_hop[group] == bf_hop)
+      else
+        $error(
+            "channel-vector group %0d holds hop %0d at the end of tracked hop %0d",
+            group,
+            $sampled(
+                held_hop[group]
+            ),
+            $sampled(
+                bf_hop
+            )
+        );
+
+      a_cv_trk_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset || run_start)
+          write_new[group] && admit_count[group] != '0 && trk_pending |->
+          admit_hops[group][admit_head[group]] == trk_hop)
+      else
+        $error(
+            "channel-vector group %0d written by hop %0d before the tracker's reads of hop %0d",
+            group,
+            $sampled(
+                admit_hops[group][admit_head[group]]
+            ),
+            $sampled(
+                trk_hop
             )
         );
 
@@ -306,6 +355,8 @@ bind brk_rsp brk_rsp_checker #(
     .trk_cv_rd_en    (trk_cv_rd_en),
     .trk_cv_rd_addr  (trk_cv_rd_addr),
     .trk_run         (u_track.run_reg),
+    .trk_run_next    (u_track.run_next),
+    .hop_end_hop     (hop_evt_hop),
     .trk_vectors_read(u_track.core_vectors_read),
     .run             (run),
     .pipeline_busy   (pipeline_busy),

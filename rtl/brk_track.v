@@ -12,7 +12,7 @@ module brk_track #(
     input  wire                                            hop_evt_valid,
     input  wire                                            hop_evt_start,
     input  wire [                          `BRK_HOP_W-1:0] hop_evt_hop,
-    input  wire                                            hop_evt_last_gap,
+    input  wire                                            hop_evt_complete,
     input  wire [           `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
     input  wire                                            swap_req,
     output wire                                            swap_ack,
@@ -34,6 +34,8 @@ module brk_track #(
     input  wire [                          `BRK_HOP_W-1:0] hp_done_hop,
     input  wire                                            hp_done_last_gap,
     output wire [                                     1:0] hp_bank_busy,
+    output wire                                            cv_hold,
+    output wire [                       `BRK_CV_TAG_W-5:0] cv_hold_hop,
     input  wire [                           NUM_SLOTS-1:0] slot_held,
     input  wire                                            decisions_done,
     output wire                                            busy
@@ -59,6 +61,8 @@ module brk_track #(
   localparam SHADOW_W = 7;
   localparam SHADOW_FACTOR_LOG2 = 3;
   localparam STATE_W = 2;
+  localparam HOLD_HOP_W = CV_TAG_W - 4;
+  localparam [3:0] SECOND_LAST_SAMPLE = 4'd14;
 
   // Tracked slot states
   localparam [STATE_W-1:0] TS_FREE = 2'd0;
@@ -90,7 +94,7 @@ module brk_track #(
 
   wire                               run_start = hop_evt_valid & hop_evt_start;
   wire                               hop_end = hop_evt_valid & ~hop_evt_start;
-  wire                               run_next = hop_evt_cfg[HC_TRACK_EN] & ~hop_evt_last_gap;
+  wire                               run_next = hop_evt_cfg[HC_TRACK_EN] & hop_evt_complete;
   wire                               track_en = cfg_reg[HC_TRACK_EN];
   wire [                COUNT_W-1:0] birth_count = cfg_reg[HC_BIRTH_LSB+:COUNT_W];
   wire [                COUNT_W-1:0] death_count = cfg_reg[HC_DEATH_LSB+:COUNT_W];
@@ -203,6 +207,46 @@ module brk_track #(
 
   assign cv_release     = release_reg;
   assign cv_release_tag = release_tag_reg;
+
+  // Hold the next hops' chirps from the hop end until the hop power is
+  // complete and the beamformer has ended the hop's second-last sample. From
+  // then on the tracker's reads end sooner than any newly admitted chirp
+  // can write, so the hold may end well before the reads.
+  reg hold_reg;
+  reg [HOLD_HOP_W-1:0] hold_hop_reg;
+  reg second_last_reg;
+
+  wire power_ready = (phase_reg != PH_POWER) | hp_done_valid;
+  wire second_last_end = bf_sample_valid & (bf_sample_tag[3:0] == SECOND_LAST_SAMPLE);
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      second_last_reg <= 1'b0;
+    end else if (bf_sample_valid) begin
+      second_last_reg <= second_last_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      hold_reg <= 1'b0;
+    end else if (hop_end) begin
+      hold_reg <= run_next;
+    end else if (power_ready & (second_last_reg | second_last_end)) begin
+      hold_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_hop_reg <= {HOLD_HOP_W{1'b0}};
+    end else if (hop_end) begin
+      hold_hop_reg <= hop_evt_hop[HOLD_HOP_W-1:0];
+    end
+  end
+
+  assign cv_hold     = hold_reg;
+  assign cv_hold_hop = hold_hop_reg;
 
   // Detector: CA-CFAR and peak list, then the angle of each peak
   wire [              3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];

@@ -9,7 +9,7 @@ module brk_track_checker #(
     input wire                               rst_n,
     input wire                               hop_evt_valid,
     input wire                               hop_evt_start,
-    input wire                               hop_evt_last_gap,
+    input wire                               hop_evt_complete,
     input wire                               swap_req,
     input wire                               swap_ack,
     input wire [`BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
@@ -22,6 +22,7 @@ module brk_track_checker #(
     input wire                               hp_done_valid,
     input wire                               hp_done_last_gap,
     input wire [                        1:0] hp_bank_busy,
+    input wire                               cv_hold,
     input wire [                        2:0] phase_reg,
     input wire                               run_reg,
     input wire                               last_sample_reg,
@@ -36,7 +37,6 @@ module brk_track_checker #(
   always_ff @(posedge clk) in_reset <= !rst_n;
 
   localparam [2:0] PH_IDLE = 3'd0;
-  localparam [2:0] PH_POWER = 3'd1;
 
   // Swap handshake and table stability
   ack_is_a_pulse :
@@ -56,13 +56,38 @@ module brk_track_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       hop_evt_valid && !hop_evt_start |-> phase_reg == PH_IDLE);
 
-  power_done_matches_hop :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      hp_done_valid && phase_reg == PH_POWER |-> !hp_done_last_gap);
+  // Compare the hop-end flag and the hop-power gap flag with the samples the
+  // beamformer saw, which reach it by another path
+  logic end_complete;
+  logic seen_complete;
+  logic power_last_gap;
 
-  last_sample_gap_matches_hop :
+  always_ff @(posedge clk) begin
+    if (!rst_n || (hop_evt_valid && hop_evt_start)) begin
+      end_complete   <= 1'b0;
+      seen_complete  <= 1'b0;
+      power_last_gap <= 1'b0;
+    end else begin
+      if (hop_evt_valid) end_complete <= hop_evt_complete;
+      if (bf_sample_valid) seen_complete <= !bf_sample_last && (seen_complete || !bf_sample_gap);
+      if (hp_done_valid) power_last_gap <= hp_done_last_gap;
+    end
+  end
+
+  hop_complete_matches_samples :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      bf_sample_valid && bf_sample_last && run_reg |-> !bf_sample_gap);
+      bf_sample_valid && bf_sample_last |-> end_complete == (seen_complete || !bf_sample_gap));
+
+  power_gap_matches_last_sample :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      bf_sample_valid && bf_sample_last |-> power_last_gap == bf_sample_gap);
+
+  // Channel-vector hold
+  hold_only_for_run :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cv_hold |-> run_reg);
+
+  hold_ends_before_reads :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) trk_cv_rd_en |-> !cv_hold);
 
   // Reads of shared memories
   vectors_read_after_last_sample :
@@ -74,9 +99,9 @@ module brk_track_checker #(
   one_release_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) core_vectors_read |-> !bf_sample_valid);
 
-  hop_end_gap_flag_known :
+  hop_end_complete_flag_known :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) hop_evt_valid |-> !$isunknown(
-      hop_evt_last_gap
+      hop_evt_complete
   ));
 
 endmodule
@@ -88,7 +113,7 @@ bind brk_track brk_track_checker #(
     .rst_n            (rst_n),
     .hop_evt_valid    (hop_evt_valid),
     .hop_evt_start    (hop_evt_start),
-    .hop_evt_last_gap (hop_evt_last_gap),
+    .hop_evt_complete (hop_evt_complete),
     .swap_req         (swap_req),
     .swap_ack         (swap_ack),
     .track_table      (track_table),
@@ -101,6 +126,7 @@ bind brk_track brk_track_checker #(
     .hp_done_valid    (hp_done_valid),
     .hp_done_last_gap (hp_done_last_gap),
     .hp_bank_busy     (hp_bank_busy),
+    .cv_hold          (cv_hold),
     .phase_reg        (phase_reg),
     .run_reg          (run_reg),
     .last_sample_reg  (last_sample_reg),

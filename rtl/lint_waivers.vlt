@@ -21,9 +21,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'hop_evt_cfg'*"
 // The spread subtracts floor(c16^2 / 16), so the four low bits of the square are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'square_reg'*"
 
-// The tracker works on the hop of the hop-end event it captured: it needs only
-// the parity of the hop-power done, and the gap flags repeat the hop-end
-// event's, which the bound checker compares
+// The tracker names the held hop by the low bits of the hop-end event's hop
+// and needs only the parity of the hop-power done. The gap flags repeat what
+// the hop-end event tells, and the bound checker compares them with it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hop_evt_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_last_gap'*"

@@ -50,11 +50,13 @@ module tb_ingest #(
   wire                  hop_evt_valid;
   wire                  hop_evt_start;
   wire  [         31:0] hop_evt_hop;
-  wire                  hop_evt_last_gap;
+  wire                  hop_evt_complete;
   wire  [HOP_CFG_W-1:0] hop_evt_cfg;
   logic                 cv_release = 1'b0;
   logic [ CV_TAG_W-1:0] cv_release_tag = '0;
   logic [          1:0] hp_bank_busy = 2'b00;
+  logic                 cv_hold = 1'b0;
+  logic [ CV_TAG_W-5:0] cv_hold_hop = '0;
   wire  [          8:0] ingest_err;
   wire                  busy;
 
@@ -86,11 +88,13 @@ module tb_ingest #(
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_last_gap(hop_evt_last_gap),
+      .hop_evt_complete(hop_evt_complete),
       .hop_evt_cfg     (hop_evt_cfg),
       .cv_release      (cv_release),
       .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
+      .cv_hold         (cv_hold),
+      .cv_hold_hop     (cv_hold_hop),
       .ingest_err      (ingest_err),
       .busy            (busy)
   );
@@ -294,6 +298,7 @@ module tb_ingest #(
   int     desc_count;
   int     slot_seen;
   int     next_hop_event;
+  int     gap_hops;
   longint run_start_cycle;
   bit     tx0_gap;
 
@@ -448,20 +453,22 @@ module tb_ingest #(
         if (cyc != run_start_cycle) fail("start event not in the cycle of run_start");
         if (hop_evt_hop != 0 || hop_evt_cfg != set_of_hop[0]) fail("start event hop or set wrong");
       end else begin
-        int last_slot;
-        bit last_gap;
-        last_slot = (hop_evt_hop + 1) * R - 1;
-        last_gap  = slot_gap(last_slot) || (NUM_TX == 2 && slot_gap(last_slot - 1));
+        bit complete;
+        complete = 1'b0;
+        for (int first = hop_evt_hop * R; first < (hop_evt_hop + 1) * R; first += NUM_TX) begin
+          if (!slot_gap(first) && !(NUM_TX == 2 && slot_gap(first + 1))) complete = 1'b1;
+        end
+        if (!complete) gap_hops++;
         if (hop_evt_hop != next_hop_event)
           fail($sformatf("hop event for hop %0d, expected %0d", hop_evt_hop, next_hop_event));
         if (!set_of_hop.exists(hop_evt_hop) || hop_evt_cfg != set_of_hop[hop_evt_hop])
           fail($sformatf("hop %0d event carries the wrong per-hop set", hop_evt_hop));
-        if (hop_evt_last_gap != last_gap)
-          fail($sformatf("hop %0d last gap %0b", hop_evt_hop, hop_evt_last_gap));
+        if (hop_evt_complete != complete)
+          fail($sformatf("hop %0d complete sample flag %0b", hop_evt_hop, hop_evt_complete));
         if (expect_end.exists(hop_evt_hop) && expect_end[hop_evt_hop] != cyc)
           fail($sformatf(
                "hop %0d ended at %0d, expected %0d", hop_evt_hop, cyc, expect_end[hop_evt_hop]));
-        $display("[%0d] hop %0d ended, last sample gap %0b", cyc, hop_evt_hop, hop_evt_last_gap);
+        $display("[%0d] hop %0d ended, complete sample %0b", cyc, hop_evt_hop, hop_evt_complete);
         next_hop_event++;
       end
     end
@@ -541,6 +548,7 @@ module tb_ingest #(
     longint t0;
     longint t       [int];
     longint hp_fall;
+    longint cv_fall;
     int     slots;
     $display("[%0d] nominal: %0d slots", cyc, 2 * R + 4);
     start_run();
@@ -566,6 +574,18 @@ module tb_ingest #(
     hp_bank_busy <= 2'b10;
     wait_cycle(hp_fall);
     hp_bank_busy <= 2'b00;
+
+    // Hold the channel vectors of hop 1 from before its last chirp, which
+    // keeps its time, past the first chirp of hop 2
+    skip_delay[2*R] = 1;
+    skip_delay[2*R+1] = 1;
+    cv_fall = t[2*R] + N + 150;
+    expect_admit[2*R] = cv_fall;
+    wait_cycle(t[2*R-1] - 100);
+    cv_hold     <= 1'b1;
+    cv_hold_hop <= 3'd1;
+    wait_cycle(cv_fall);
+    cv_hold <= 1'b0;
 
     wait_cycle(t[slots-1] + N + 40);
     for (int h = 1; h < 3; h++) begin
@@ -625,6 +645,30 @@ module tb_ingest #(
     wait_cycle(t0 + (slots - 1) * SP + N + 40);
     if (next_hop_event != 1) fail($sformatf("%0d hop events, expected 1", next_hop_event));
     stop_run("faults", slots);
+  endtask
+
+  // A hop of gaps only, its first ramp cut short by the window close of the next
+  task automatic scenario_gap_hop();
+    longint t0;
+    int     slots;
+    int     empty_before;
+    $display("[%0d] hop without a complete sample", cyc);
+    start_run();
+    t0 = cyc + 40;
+    slots = R + 4;
+    empty_before = gap_hops;
+    schedule(t0, 1'b0, 100, -1);
+    for (int k = R; k < slots; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    expect_cause[0] = GAP_CUT_SHORT;
+    for (int k = 1; k < R; k++) expect_cause[k] = GAP_MISSING;
+    expect_end[0] = t0 + (R - 1) * SP + TOL + 1;
+    expect_err[ERR_MISSING] = R - 1;
+    expect_err[ERR_CUT_SHORT] = 1;
+    check_delay = 1;
+    wait_cycle(t0 + (slots - 1) * SP + N + 40);
+    if (gap_hops != empty_before + 1)
+      fail($sformatf("%0d hops without a complete sample, expected 1", gap_hops - empty_before));
+    stop_run("hop without a complete sample", slots);
   endtask
 
   // Chirps wait for their channel-vector group until both banks are taken
@@ -781,6 +825,7 @@ module tb_ingest #(
     repeat (5) @(negedge clk);
     scenario_nominal();
     scenario_faults();
+    scenario_gap_hop();
     scenario_overrun();
     scenario_reanchor();
     scenario_cut_reuse();

@@ -55,7 +55,7 @@ module tb_track #(
   logic hop_evt_valid = 1'b0;
   logic hop_evt_start = 1'b0;
   logic [31:0] hop_evt_hop = '0;
-  logic hop_evt_last_gap = 1'b0;
+  logic hop_evt_complete = 1'b0;
   logic [CFG_W-1:0] hop_evt_cfg = '0;
   logic swap_req = 1'b0;
   logic swap_ack;
@@ -65,6 +65,8 @@ module tb_track #(
   logic bf_sample_gap = 1'b0;
   logic [CV_TAG_W-1:0] bf_sample_tag = '0;
   logic cv_release;
+  logic cv_hold;
+  logic [CV_TAG_W-5:0] cv_hold_hop;
   logic [CV_TAG_W-1:0] cv_release_tag;
   logic trk_cv_rd_en;
   logic [CV_AW-1:0] trk_cv_rd_addr;
@@ -91,7 +93,7 @@ module tb_track #(
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_last_gap(hop_evt_last_gap),
+      .hop_evt_complete(hop_evt_complete),
       .hop_evt_cfg     (hop_evt_cfg),
       .swap_req        (swap_req),
       .swap_ack        (swap_ack),
@@ -113,6 +115,8 @@ module tb_track #(
       .hp_done_hop     (hp_done_hop),
       .hp_done_last_gap(hp_done_last_gap),
       .hp_bank_busy    (hp_bank_busy),
+      .cv_hold         (cv_hold),
+      .cv_hold_hop     (cv_hold_hop),
       .slot_held       (slot_held),
       .decisions_done  (decisions_done),
       .busy            (busy)
@@ -684,7 +688,7 @@ module tb_track #(
     hop_evt_valid = 1'b1;
     hop_evt_start = 1'b1;
     hop_evt_hop = 0;
-    hop_evt_last_gap = 1'b0;
+    hop_evt_complete = 1'b0;
     hop_evt_cfg = cfg;
     @(negedge clk);
     hop_evt_valid = 1'b0;
@@ -712,29 +716,103 @@ module tb_track #(
            "table after the swap for hop %0d: %h, expected %h", hop, track_table, model_table()));
   endtask
 
-  // One hop: samples, hop-end event, hop-power done and decisions
-  task automatic run_hop(input int hop, input logic [CFG_W-1:0] cfg, input bit last_gap,
+  // Gap samples of a hop: mostly none, often the last, sometimes every sample
+  int gap_last_runs = 0;
+  int gap_only_hops = 0;
+
+  function automatic logic [15:0] random_gaps();
+    logic [15:0] gaps;
+    case ($urandom_range(
+        0, 7
+    ))
+      0, 1: gaps = 16'h8000 | (16'($urandom()) & 16'($urandom()) & 16'($urandom()));
+      2: gaps = 16'hFFFF;
+      3: gaps = 16'h7FFF;
+      4: gaps = 16'($urandom()) & 16'($urandom());
+      default: gaps = '0;
+    endcase
+    return gaps;
+  endfunction
+
+  // Channel-vector hold, from the cycles of the events that start and end it
+  int hold_end_cycle = -1;
+  int hold_power_cycle = -1;
+  int hold_second_cycle = -1;
+  int hold_clear_cycle = -1;
+  bit hold_run = 1'b0;
+  int hold_cycles = 0;
+  int hold_late_seconds = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (hop_evt_valid && hop_evt_start)) begin
+      hold_run <= 1'b0;
+      hold_second_cycle <= -1;
+    end else begin
+      if (hop_evt_valid) begin
+        hold_end_cycle   <= cycle;
+        hold_power_cycle <= -1;
+        hold_clear_cycle <= -1;
+        hold_run         <= hop_evt_cfg[HC_TRACK_EN] && hop_evt_complete;
+      end
+      if (hp_done_valid) hold_power_cycle <= cycle;
+      if (bf_sample_valid && bf_sample_tag[3:0] == 4'd14) begin
+        hold_second_cycle <= cycle;
+        if (hold_run && hold_power_cycle >= 0) hold_late_seconds++;
+      end
+      if (bf_sample_valid && bf_sample_last) begin
+        hold_second_cycle <= -1;
+        hold_power_cycle  <= -1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit expected;
+      if (hold_clear_cycle < 0 && hold_power_cycle >= 0 && hold_second_cycle >= 0)
+        hold_clear_cycle = hold_power_cycle > hold_second_cycle ? hold_power_cycle :
+            hold_second_cycle;
+      expected = hold_run && cycle > hold_end_cycle &&
+          !(hold_clear_cycle >= 0 && cycle > hold_clear_cycle);
+      if (cv_hold !== expected)
+        fail($sformatf("channel-vector hold %b at cycle %0d, expected %b", cv_hold, cycle, expected
+             ));
+      if (cv_hold === 1'b1 && cv_hold_hop !== 3'(hop_evt_hop)) fail("hold names the wrong hop");
+      if (expected) hold_cycles++;
+    end
+  end
+
+  // One hop: samples, hop-end event, hop-power done and decisions. The hop end
+  // comes before the second-last or the last sample, as the beamformer's
+  // backlog allows.
+  task automatic run_hop(input int hop, input logic [CFG_W-1:0] cfg, input logic [15:0] gaps,
                          input int held);
+    int end_before;
+    bit complete;
+    complete   = gaps != 16'hFFFF;
+    end_before = $urandom_range(0, 3) == 0 ? 14 : 15;
+    if (cfg[HC_TRACK_EN] && complete && gaps[15]) gap_last_runs++;
+    if (!complete) gap_only_hops++;
     for (int m = 0; m < 16; m++) begin
       repeat ($urandom_range(2, 12)) @(negedge clk);
-      if (m == 15) begin
+      if (m == end_before) begin
         hop_evt_valid = 1'b1;
         hop_evt_hop = hop;
-        hop_evt_last_gap = last_gap;
+        hop_evt_complete = complete;
         hop_evt_cfg = cfg;
         @(negedge clk);
         hop_evt_valid = 1'b0;
         repeat ($urandom_range(1, 20)) @(negedge clk);
         hp_done_valid = 1'b1;
         hp_done_hop = hop;
-        hp_done_last_gap = last_gap;
+        hp_done_last_gap = gaps[15];
         @(negedge clk);
         hp_done_valid = 1'b0;
         repeat ($urandom_range(0, 20)) @(negedge clk);
       end
       bf_sample_valid = 1'b1;
       bf_sample_last  = m == 15;
-      bf_sample_gap   = (m == 15) && last_gap;
+      bf_sample_gap   = gaps[m];
       bf_sample_tag   = {hop[2:0], m[3:0]};
       sent_tags.push_back(bf_sample_tag);
       samples_sent++;
@@ -745,7 +823,7 @@ module tb_track #(
     end
     repeat ($urandom_range(50, 400)) @(negedge clk);
     slot_held = (held < 0) ? S'($urandom()) & S'($urandom()) : S'(held);
-    if (cfg[HC_TRACK_EN] && !last_gap) model_track(cfg, hop % 2, slot_held);
+    if (cfg[HC_TRACK_EN] && complete) model_track(cfg, hop % 2, slot_held);
     decisions_done = 1'b1;
     @(negedge clk);
     decisions_done = 1'b0;
@@ -980,7 +1058,7 @@ module tb_track #(
           vector_mem[n*B+bin] = {24'(im), 24'(re)};
         end
         for (int i = 0; i < S; i++) for (int f = 0; f < 6; f++) expected[i][f] = read_int(fd);
-        run_hop(hop, hop_cfg, 1'b0, held);
+        run_hop(hop, hop_cfg, 16'h0000, held);
         closed_cfg = hop_cfg;
       end
       swap_for_hop(hops, 1'b1, closed_cfg);
@@ -1015,7 +1093,6 @@ module tb_track #(
       hops = 12;
       for (int hop = 0; hop < hops; hop++) begin
         logic [CFG_W-1:0] hop_cfg;
-        bit last_gap;
         old_table = track_table;
         swap_for_hop(hop, hop > 0, cfg);
         for (int i = 0; i < S; i++)
@@ -1028,8 +1105,7 @@ module tb_track #(
           sc = HC_SLOT_LSB + i * SLOT_CFG_W;
           hop_cfg[sc+SC_RANGE_LSB+:8] = 8'($urandom_range(0, B - 1));
         end
-        last_gap = $urandom_range(0, 3) == 0;
-        run_hop(hop, hop_cfg, last_gap, -1);
+        run_hop(hop, hop_cfg, random_gaps(), -1);
         cfg = hop_cfg;
       end
       swap_for_hop(hops, 1'b1, cfg);
@@ -1048,12 +1124,12 @@ module tb_track #(
       hops = 40;
       for (int hop = 0; hop < hops; hop++) begin
         logic [CFG_W-1:0] hop_cfg;
-        bit last_gap;
+        logic [15:0] gaps;
         swap_for_hop(hop, hop > 0, cfg);
-        hop_cfg  = $urandom_range(0, 3) == 0 ? random_cfg(1'b1, 20) : cfg;
-        last_gap = $urandom_range(0, 7) == 0;
+        hop_cfg = $urandom_range(0, 3) == 0 ? random_cfg(1'b1, 20) : cfg;
+        gaps    = $urandom_range(0, 3) == 0 ? random_gaps() : 16'h0000;
         fill_hop(hop, run == 4);
-        run_hop(hop, hop_cfg, last_gap, -1);
+        run_hop(hop, hop_cfg, gaps, -1);
         cfg = hop_cfg;
       end
       swap_for_hop(hops, 1'b1, cfg);
@@ -1069,7 +1145,7 @@ module tb_track #(
     swap_for_hop(0, 1'b0, cfg);
     hop_evt_valid = 1'b1;
     hop_evt_hop = 0;
-    hop_evt_last_gap = 1'b0;
+    hop_evt_complete = 1'b1;
     hop_evt_cfg = cfg;
     @(negedge clk);
     hop_evt_valid = 1'b0;
@@ -1106,6 +1182,13 @@ module tb_track #(
         second_angles == 0 || (S > 2 && shadowed_seen == 0) || gated_births == 0 ||
         below_min_range == 0 || held_outside == 0 || near_claims == 0 || shadow_deaths == 0)
       fail("the tracker scenario missed one of its cases");
+
+    $display("%0d tracked hops ending in a gap, %0d hops without a complete sample", gap_last_runs,
+             gap_only_hops);
+    $display("%0d cycles of channel-vector hold, %0d holds that waited for the second-last sample",
+             hold_cycles, hold_late_seconds);
+    if (gap_last_runs == 0 || gap_only_hops == 0 || hold_late_seconds == 0)
+      fail("the gap hops missed one of their cases");
 
     if (releases != samples_sent)
       fail($sformatf("%0d channel-vector releases for %0d samples", releases, samples_sent));
