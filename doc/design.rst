@@ -44,8 +44,8 @@ Hand-offs
      - ingest, track, stft, feat, event
      - ``hop_evt_start`` marks the run start (hop 0, the run-start set).
        Otherwise the pulse is the hop-end event of hop ``hop_evt_hop`` in
-       cycle T_end, with the hop's own per-hop set and whether its last
-       slow-time sample is a gap. Consumers capture the set on the pulse.
+       cycle T_end, with the hop's own per-hop set and whether the hop has
+       a complete slow-time sample. Consumers capture the set on the pulse.
    * - ``prof_*``
      - rfft, clutter
      - For each range bin, lane a then lane b on consecutive cycles, frame 0
@@ -67,8 +67,13 @@ Hand-offs
      - track, ingest
      - The channel vectors of the slow-time sample named by the tag (hop
        number modulo 8, sample index) are free. Only the groups taken for
-       that sample are freed. For the last sample of a hop the release
-       follows the tracker's channel-vector reads.
+       that sample are freed. For the last sample of a hop with a tracker
+       run the release follows the tracker's channel-vector reads.
+   * - ``cv_hold``, ``cv_hold_hop``
+     - track, ingest
+     - The tracker may still read the channel vectors of the hop named by
+       ``cv_hold_hop`` (hop number modulo 8). Ingest admits no chirp of
+       another hop while ``cv_hold`` is set.
    * - ``hp_bank_busy``
      - track, ingest
      - Bank b still holds a hop the tracker has not read. Ingest admits no

@@ -591,3 +591,43 @@ fixed at its cause, and the test that found it now passes.
        owner check still made the assertion fire in the same test, at hop 2
        sample 12.
      - ``test-top-large-cv-overrun-cut``
+
+Findings at the ports after verification
+----------------------------------------
+
+The case below was reproduced at the top-level ports with a legal input. Its
+fix changed the specification, so the two top-level tests that cover it are
+written from the specification with the model's change and join the suite
+with it. Until then only the unit tests named in the row have run on the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P-1
+     - Either build, ``TRACK_EN`` with ``MAX_DET`` 2, ``BIRTH`` 2 and
+       ``DEATH`` 8, one walker at 1 to 3 m, ramps at the minimum spacing
+       plus 50, and no ramp in the last slot of any hop (slot 15 of 16, or
+       31 or 30 of 32 in the large build). Every column holds 8 gap samples,
+       below ``GAP_LIMIT`` 16, and is valid, but the tracker was skipped on
+       every hop because the last sample was a gap, so no slot was ever born
+       and no record or column carried the walker. With a middle ramp of
+       each hop lost instead, the walker had a slot by hop 2.
+     - Serious
+     - The tracker runs for every hop with ``TRACK_EN`` and at least one
+       complete slow-time sample, on the hop power of its complete chirps
+       and the latest complete chirp of each TX. The hop-end event carries
+       whether the hop has a complete sample. A channel-vector hold keeps
+       every chirp of a later hop from admission until the hop power is
+       complete and the beamformer has ended sample 14, which is early
+       enough that nothing waits at or above the minimum spacing and late
+       enough that no such chirp writes before the tracker's last read
+       (specification changed: Gaps, Tracker, Below the minimum spacing).
+     - ``test-top-trk-small-last-gap``, ``test-top-large-trk-last-gap``,
+       ``test-track_small``, ``test-track_large``, ``test-ingest_small``,
+       ``test-ingest_large``

@@ -78,6 +78,9 @@ same cycle:
   cycle counts.
 * for the first chirp admitted in a hop, ``hp_bank_busy`` of the hop's parity
   is low.
+* ``cv_hold`` is low, or ``cv_hold_hop`` equals the chirp's hop number modulo
+  8. The tracker holds the chirps of later hops in this way while its reads
+  of a closed hop's channel vectors are not yet bounded.
 
 A chirp that waits keeps its bank and holds back every later descriptor.
 
@@ -119,9 +122,11 @@ in the start cycle.
 
 The hop-end event is asserted in T_end itself, the cycle in which the hop's
 last slot is resolved. For a complete last chirp this is the cycle of its
-N-th sample set, so ``hop_evt_valid`` and ``hop_evt_last_gap`` are derived
+N-th sample set, so ``hop_evt_valid`` and ``hop_evt_complete`` are derived
 from ``adc_valid``, ``adc_ramp_start`` and ``adc_tx_index`` through a few
-gates after registered state.
+gates after registered state. ``hop_evt_complete`` is high when any slow-time
+sample of the hop is complete. The timeline keeps a flag of the samples
+resolved so far in the hop and ORs in those resolved in the hop-end cycle.
 
 Errors 0 to 7 pulse one cycle after their event, and CLIP two cycles after
 the chirp's last sample set.

@@ -25,9 +25,15 @@ other kind is not excused.
        in every unit and top-level test, but no proof covers it, and a read
        that met a write would return the data of the previous read with no
        flag. The ownership depends on the owner check of the early release
-       after a TX1 gap. ``test-top-large-cv-overrun-cut`` drives seven
-       large-build samples whose TX0 ramp is an OVERRUN gap and whose TX1
-       ramp is cut short, each between live samples. In its run at seed 1
+       after a TX1 gap, and for a tracked hop that ends in a gap on the
+       timing margin of the tracker's hold. That hold ends before the
+       tracker's reads, which end at most 666 cycles (small build 203) after
+       it, while a chirp admitted at its end writes its first channel vector
+       1,068 cycles (549) later. The top-level checker asserts the outcome
+       (``a_cv_trk_hold``), and no proof covers it either.
+       ``test-top-large-cv-overrun-cut`` drives seven large-build samples
+       whose TX0 ramp is an OVERRUN gap and whose TX1 ramp is cut short,
+       each between live samples. In its run at seed 1
        the assertion held, and the model kept the next TX0 chirp waiting
        for the release of the live sample before the gap by 273 to 1,109
        cycles. Only at hop 2 sample 13 (1,109 cycles) would a release

@@ -12,8 +12,10 @@ Hop sequence
 ------------
 
 The hop-end event of hop h closes the hop. The unit captures the hop's set,
-and the tracker runs for the hop when ``TRACK_EN`` is set and the hop's last
-sample is not a gap. The work then proceeds as follows.
+and the tracker runs for the hop when ``TRACK_EN`` is set and
+``hop_evt_complete`` tells that the hop has at least one complete slow-time
+sample, whether or not its last sample is a gap. The work then proceeds as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -39,11 +41,52 @@ sample is not a gap. The work then proceeds as follows.
      - ``swap_ack`` pulses and the table changes at the end of the ack cycle
 
 When the tracker does not run for hop h, the unit goes straight to Ready,
-``hp_bank_busy`` stays low and ``cv_release`` follows every sample one cycle
-later. Each release carries the sample's tag from the beamformer on
+``hp_bank_busy`` and ``cv_hold`` stay low and ``cv_release`` follows every
+sample one cycle later. Each release carries the sample's tag from the beamformer on
 ``cv_release_tag``, and the release after the tracker's reads carries the tag
 of the hop's last sample. The channel vectors are read only after the beamformer's last sample
 of the hop, so the two readers of that memory never meet.
+
+Channel-vector hold
+-------------------
+
+When the hop's last sample is a gap, the groups that the tracker reads hold
+the latest complete chirp of each TX, whose own sample was released by the
+general rule, so the deferred release alone does not protect them.
+``cv_hold`` is therefore raised in the cycle after the hop end of every hop
+with a tracker run, with the hop number modulo 8 on ``cv_hold_hop``, and
+ingest admits no chirp of another hop while it is high. It falls after the
+later of two events: ``hp_done`` of the hop, and the end of the beamformer's
+pass over sample 14 (``bf_sample_valid`` with sample 14 in the tag). The
+beamformer then starts the last sample no later than the fall, so the
+tracker's reads are bounded from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Last tracker read after the fall, at most
+     - First channel-vector write of a chirp admitted at the fall
+   * - Large
+     - 666 cycles
+     - 1,068 cycles (2N + K_CLUT - 1)
+   * - Small
+     - 203 cycles
+     - 549 cycles
+
+The hold falls well before the reads end. Holding until the reads end would
+delay the first chirp of the next hop in the large build at a sample
+interval of one cycle, when that chirp's strobe cuts the last ramp short.
+The chirp is then due for admission N + 2 cycles after its strobe, and the
+tracker's reads can end more than 600 cycles after it. With the fall as
+above nothing waits at or above the minimum spacing. When the last sample is complete,
+its deferred release comes after the fall and still decides the next hop's
+first admission, so hops that end on a complete sample keep their old
+timing. The margin rests on the pipeline latency from admission to the first
+write, so the top-level checker asserts that no chirp of a later hop writes a
+group before the tracker's last read (``a_cv_trk_hold``) and that each group
+holds a chirp of the tracked hop when its reads begin
+(``a_cv_trk_hop_chirps``).
 
 ``swap_ack`` is registered. It answers a ``swap_req`` one cycle after the
 request is seen with the table ready, and never in two cycles in a row. A
@@ -153,16 +196,22 @@ Tests
 -----
 
 ``make test-track_small`` and ``make test-track_large`` first run two runs of
-twelve hops with random manual settings, reprogrammed slots, gap hops and the
-tracker switched on and off. Three runs of forty hops follow with moving
+twelve hops with random manual settings, reprogrammed slots, gap samples and
+the tracker switched on and off. A hop's gap samples are drawn as none, a
+gap last sample among other gaps, every sample but the last, or every sample,
+and its hop-end event comes before sample 14 or before sample 15 of the
+beamformer. Three runs of forty hops follow with moving
 targets in the hop power and steered channel vectors, some bins holding two
 occupants at different angles, random CFAR, detection, gate, birth and death
 settings and random held flags. The testbench compares the table after every
 swap with a model written from the specification, checks that the table
-changes only at the end of an ack cycle, and counts the channel-vector
-releases and their tags against the samples. It fails when the tracker runs,
+changes only at the end of an ack cycle, counts the channel-vector
+releases and their tags against the samples, and checks ``cv_hold`` in every
+cycle against the cycles of the hop end, ``hp_done`` and the end of sample 14. It fails when the tracker runs,
 the directed runs below included, see no detection, birth, death, death after
-shadowed runs, held slot, pair of equal peaks, equal beam power, second angle,
+shadowed runs, tracked hop ending in a gap, hop with no complete sample, hold
+that waited for sample 14, held slot, pair of equal peaks, equal beam power,
+second angle,
 birth kept out by a gate or by an earlier claim, gated detection outside a
 held slot's span or peak below the minimum range, or (with more than two
 slots) no shared detection or shadowed slot.
