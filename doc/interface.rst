@@ -1394,9 +1394,10 @@ V(h) + 593 + 128 s, the last one in F(h) = V(h) + 465 + 128 S.
 
 *Tracker.* The tracker runs for hop h when TRACK_EN is set in the hop's set and
 the hop has at least one complete slow-time sample. For such a hop, with D
-the d of the hop's last ramp:
+the d of the hop's last ramp and D_c the d of its last complete chirp:
 
-* the hop power is complete in P(h) = D + 11, and the tracker holds the
+* the hop power is complete in P(h) = max(D + 2, D_c + 11), which is D + 11
+  when the last ramp is a complete chirp, and the tracker holds the
   hop-power bank of parity h mod 2 in cycles P(h) + 1 to P(h) + B + 2,
 * the detector ends in Q(h) = P(h) + B + max(GUARD + TRAIN, 7) + 18,
 * the angle step starts in G(h) = max(V(h) + 1, Q(h) + 1) and, with k kept
