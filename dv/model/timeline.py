@@ -145,10 +145,14 @@ class Timeline:
                 self._load(k, cycle)
                 self._resolve(k, cycle, CAUSE_WRONG_TX)
                 self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing)
+                self._join_run(cycle, tx)
             return
-
-        # Stray strobe and re-anchoring run
         self.status.error("EARLY", cycle)
+        self._join_run(cycle, tx)
+
+    def _join_run(self, cycle, tx):
+        """Extend or restart the re-anchoring run with a stray or wrong-TX strobe."""
+        k = self.k_next
         active = self.set_in_force(cycle)
         if (self.run is not None and abs(cycle - (self.run[0] + active.spacing)) <= active.tol
                 and tx == (self.run[1] + 1) % self.build.num_tx):

@@ -474,6 +474,19 @@ def test_timeline():
     check(slot_view(m, 5) == (True, 2, e(5)), f"slot 5 {slot_view(m, 5)}")
     check(counts(m) == {"WRONG_TX": 1, "STRAY": 512, "PAIR_GAP": 1}, f"errors {counts(m)}")
 
+    step("TX sequence restarted on the grid (large build): wrong-TX strobes re-anchor")
+    def restarted(k, entry):
+        if k >= 5:
+            entry["tx"] = (k + 1) % 2
+    m = run_case(tmp / "restart", "large", 64, 2, restarted)
+    # Strobes 5 to 7 are WRONG_TX gaps and a run of three, so slot 8 takes ramp 7
+    for k in (5, 6, 7):
+        check(slot_view(m, k) == (True, 2, e(k)), f"slot {k} {slot_view(m, k)}")
+    check(slot_view(m, 8) == (False, 0, e(7) + 512), f"slot 8 {slot_view(m, 8)}")
+    check(all(not m.timeline.slots[k].gap for k in range(9, 64)), "gap after the re-anchoring")
+    check(counts(m) == {"WRONG_TX": 3, "REANCHOR": 1, "STRAY": 1024, "PAIR_GAP": 1},
+          f"errors {counts(m)}")
+
     step("cut-short ramp ended by the next strobe")
     def short(k, entry):
         if k == 5:
