@@ -7,6 +7,7 @@ from common import ModelError
 # Clutter latency of each build and the queue depths of the specification
 K_CLUT = {"small": 38, "large": 45}
 QUEUE_LIMIT = 8
+SAMPLE_LIMIT = 5
 BF_QUEUE = 8
 PENDING_HOPS = 2
 RELEASE_TAGS = 128
@@ -44,6 +45,8 @@ class Pace:
         self.gap_free = {}
         self.admitted_hops = set()
         self.waits = []
+        self.queued_slots = []
+        self.queued_samples = []
 
     # Slot queue
     def add(self, slot, cycle):
@@ -61,7 +64,7 @@ class Pace:
         else:
             issue = self._admit(slot, earliest)
             d = issue + 4 * self.build.n + self.k_clut - 1
-        self._check_queue(k, cycle)
+        self.queued_slots.append((cycle, issue))
         self.slots[k] = (cycle, issue)
         self.gaps[k] = slot.gap
         self.sample_issue.setdefault(16 * slot.hop + slot.sample, issue)
@@ -69,6 +72,8 @@ class Pace:
         self.last_d = d
         if slot.tx == self.build.num_tx - 1:
             self._sample(slot, d)
+            m = 16 * slot.hop + slot.sample
+            self.queued_samples.append((cycle, self.b[m]))
         return None if slot.gap else issue
 
     def _admit(self, slot, earliest):
@@ -101,11 +106,35 @@ class Pace:
         self.owner[slot.tx] = 16 * slot.hop + slot.sample
         return admit
 
-    def _check_queue(self, k, cycle):
-        waiting = [j for j, (resolved, issued) in self.slots.items() if resolved < cycle and issued >= cycle]
-        if len(waiting) + 1 >= QUEUE_LIMIT:
-            raise ModelError(f"slot {k} at cycle {cycle}: {len(waiting)} slots wait for issue, so the "
-                             f"queue limit may hold a window")
+    # Queue limit on the timeline
+    def forget(self, cycle):
+        """Drop the slots and samples issued or started before cycle, which no later count needs."""
+        self.queued_slots = [(r, i) for r, i in self.queued_slots if i >= cycle]
+        self.queued_samples = [(r, b) for r, b in self.queued_samples if b >= cycle]
+
+    def _waiting(self, cycle):
+        """Slots and samples resolved before cycle that have not been issued or started before it."""
+        slots = [i for r, i in self.queued_slots if r < cycle <= i]
+        samples = [b for r, b in self.queued_samples if r < cycle <= b]
+        return slots, samples
+
+    def held(self, cycle):
+        """Whether the queue limit keeps windows shut and re-anchoring off in cycle."""
+        slots, samples = self._waiting(cycle)
+        return len(slots) >= QUEUE_LIMIT or len(samples) >= SAMPLE_LIMIT
+
+    def free_from(self, cycle):
+        """First cycle from cycle on in which the queue limit does not hold, as far as known now."""
+        while True:
+            slots, samples = self._waiting(cycle)
+            if len(slots) < QUEUE_LIMIT and len(samples) < SAMPLE_LIMIT:
+                return cycle
+            ends = []
+            if len(slots) >= QUEUE_LIMIT:
+                ends.append(sorted(slots)[len(slots) - QUEUE_LIMIT] + 1)
+            if len(samples) >= SAMPLE_LIMIT:
+                ends.append(sorted(samples)[len(samples) - SAMPLE_LIMIT] + 1)
+            cycle = max(cycle + 1, max(ends))
 
     # Beamformer passes, one slow-time sample at a time
     def _sample(self, slot, d):

@@ -74,17 +74,32 @@ class Timeline:
                 self.end_bound = min(self.end_bound, cycle + self.build.l_dec + 4 * self.build.slots - 1)
         return slot
 
-    def _next_window(self, k, expected):
+    def _next_window(self, k, expected, cycle):
         self.k_next = k
         self.e_next = expected
         window = self.window_set(k)
         self.tol_next = window.tol
+        self.open_at = None
+        self.open_floor = cycle + 1
+
+    def _held(self, cycle):
+        return self.pace is not None and self.pace.held(cycle)
+
+    def _window_open(self):
+        """Cycle in which the window of the next slot opens, as far as known now."""
+        first = max(self.e_next - self.tol_next, self.open_floor)
+        return first if self.pace is None else self.pace.free_from(first)
+
+    def _window_close_cycle(self):
+        if self.open_at is None:
+            return INF
+        return max(self.e_next + self.tol_next + 1, self.open_at + 1)
 
     def _accept(self, k, cycle):
         self._load(k, cycle)
         self.run = None
         spacing = self.window_set(k + 1).spacing
-        self._next_window(k + 1, cycle + spacing)
+        self._next_window(k + 1, cycle + spacing, cycle)
 
         # Pick a chirp bank
         free = [b for b, (low, high) in enumerate(self.banks) if cycle > high]
@@ -137,14 +152,17 @@ class Timeline:
         if self.acq is not None:
             self._cut_short(cycle)
         k = self.k_next
-        if abs(cycle - self.e_next) <= self.tol_next:
+        if self.open_at is not None and cycle > self.e_next + self.tol_next:
+            raise ModelError(f"strobe at cycle {cycle} in the only cycle of slot {k}'s held window, "
+                             f"after E(k) + TOL: whether it lies in the window is not specified")
+        if self.open_at is not None and abs(cycle - self.e_next) <= self.tol_next:
             if tx == k % self.build.num_tx:
                 self._accept(k, cycle)
             else:
                 self.status.error("WRONG_TX", cycle)
                 self._load(k, cycle)
                 self._resolve(k, cycle, CAUSE_WRONG_TX)
-                self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing)
+                self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing, cycle)
                 self._join_run(cycle, tx)
             return
         self.status.error("EARLY", cycle)
@@ -159,7 +177,7 @@ class Timeline:
             self.run = (cycle, tx, self.run[2] + 1)
         else:
             self.run = (cycle, tx, 1)
-        if self.run[2] >= active.reanchor:
+        if self.run[2] >= active.reanchor and not self._held(cycle):
             self.status.error("REANCHOR", cycle)
             if tx == k % self.build.num_tx:
                 self._accept(k, cycle)
@@ -175,7 +193,7 @@ class Timeline:
         self._load(k, cycle)
         self.status.error("MISSING", cycle)
         self._resolve(k, cycle, CAUSE_MISSING)
-        self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing)
+        self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing, cycle)
 
     def run_until(self, hops, budget=None, stop_cycle=None, start_cycle=-1):
         self.hops = hops
@@ -186,6 +204,7 @@ class Timeline:
         self.run = None
         self.banks = [(-INF, -INF), (-INF, -INF)]
         self.k_next, self.e_next, self.tol_next = 0, INF, 0
+        self.open_at, self.open_floor = None, start_cycle
         cycles = self.adc.sample_cycles
         n_samples = len(cycles)
         strobes = self.adc.strobes
@@ -197,10 +216,8 @@ class Timeline:
 
         while True:
             # Next cycle with something to do
-            t_open = INF
-            if self.anchored and self.k_next % r == 0 and self.k_next // r not in self.loads:
-                t_open = self.e_next - self.tol_next
-            t_close = self.e_next + self.tol_next + 1 if self.anchored else INF
+            t_open = self._window_open() if self.anchored and self.open_at is None else INF
+            t_close = self._window_close_cycle() if self.anchored else INF
             t_strobe = strobes[s_idx][0] if s_idx < len(strobes) else INF
             if self.acq is not None:
                 done_idx = self.acq[2] + n - 1
@@ -214,9 +231,12 @@ class Timeline:
                 self.stopped_at = stop
                 break
             cycle = int(cycle)
+            if self.pace is not None:
+                self.pace.forget(cycle)
 
             # Window opening loads the next hop's set
             if cycle == t_open:
+                self.open_at = cycle
                 self._load(self.k_next, cycle)
 
             # Sample sets up to this cycle
@@ -231,7 +251,7 @@ class Timeline:
                 d_idx += 1
 
             # Window closing, then the strobe
-            if self.anchored and cycle == self.e_next + self.tol_next + 1:
+            if self.anchored and cycle == self._window_close_cycle():
                 self._window_close(cycle)
             while s_idx < len(strobes) and strobes[s_idx][0] == cycle:
                 self._strobe(cycle, strobes[s_idx][1])

@@ -541,6 +541,19 @@ def test_timeline():
     check(slot_view(m, 9) == (True, 5, e(8) + 500), f"slot 9 {slot_view(m, 9)}")
     check(slot_view(m, 10) == (False, 0, e(8) + 500 + 512), f"slot 10 {slot_view(m, 10)}")
 
+    step("queue limit: gaps every 60 cycles wait for five samples ahead in the beamformer")
+    events = [("S", START, 0)] + [("D", START + 1 + i, np.zeros(4, dtype=int)) for i in range(N_SMALL)]
+    events.append(("D", 1500, np.zeros(4, dtype=int)))
+    stimulus.write_case(tmp / "held", "small", 1, spacing=60, tol=2, hops=1, events=events,
+                        options={"paced": 1})
+    m = Model(tmp / "held").run().runs[0]
+    # Sample m starts in the beamformer at 169 + 103 m, so the window of slot 11
+    # opens when sample 6 has started, in 169 + 618 + 1, and closes a cycle later
+    for k in range(1, 11):
+        check(slot_view(m, k) == (True, 1, START + 60 * k + 3), f"slot {k} {slot_view(m, k)}")
+    check([slot_view(m, k)[2] for k in (11, 12, 13)] == [789, 892, 995],
+          f"held slots {[slot_view(m, k) for k in (11, 12, 13)]}")
+
     step("overrun: undecided bank read-out time fails, a given one decides")
     def dense(k, entry):
         entry["strobe"] = START + k * 300
