@@ -242,6 +242,11 @@ module tb_rsp #(
     budget = settings.exists("budget") ? settings["budget"].atoi() : 1000000;
     stimulus_end = settings.exists("end") ? settings["end"].atoi() : 0;
     if (settings.exists("reset_at")) reset_at = settings["reset_at"].atoi();
+    if (settings.exists("busy_bound")) begin
+      busy_bound = settings["busy_bound"].atoi();
+      stop_cycle = stimulus_end;
+      poll_phase = POLL_WAIT;
+    end
     if (settings.exists("evt_stall_until")) evt_stall_until = settings["evt_stall_until"].atoi();
     if (settings.exists("spec_stall_until")) spec_stall_until = settings["spec_stall_until"].atoi();
     if (settings.exists("evt_backpressure")) evt_ready_pct = 50;
@@ -446,6 +451,103 @@ module tb_rsp #(
     // Sink readiness
     evt_tready  <= ready_now(cycle, evt_stall_until, evt_ready_pct, in_stall(cycle, 1'b0));
     spec_tready <= ready_now(cycle, spec_stall_until, spec_ready_pct, in_stall(cycle, 1'b1));
+  endtask
+
+  // ------------------------------------------------------------------
+  // BUSY after the closing stop, then a new start
+
+  typedef enum int {
+    POLL_OFF,
+    POLL_WAIT,
+    POLL_BUSY,
+    POLL_START,
+    POLL_RUNNING,
+    POLL_STOP,
+    POLL_DONE
+  } poll_phase_t;
+
+  poll_phase_t poll_phase = POLL_OFF;
+  longint      busy_bound = -1;
+  longint      stop_cycle = -1;
+  longint      poll_setup = -1;
+  longint      start_cycle = -1;
+
+  // Set up one APB transfer whose setup phase is this cycle
+  task automatic poll_transfer(input logic [11:0] addr, input logic write, input logic [31:0] data);
+    paddr   <= addr;
+    pwrite  <= write;
+    pwdata  <= data;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+  endtask
+
+  // Step the polling by one cycle. A transfer set up in cycle c is in its
+  // access phase in c + 1 and its read data is taken in c + 2, followed by
+  // one idle cycle before the next setup.
+  task automatic poll_after_stop(longint cycle);
+    if (poll_phase == POLL_OFF || poll_phase == POLL_DONE) return;
+
+    // Wait for the stop write to finish
+    if (poll_phase == POLL_WAIT) begin
+      if (apb_next >= apb_cycle.size() && cycle >= stop_cycle + 2) begin
+        poll_phase = POLL_BUSY;
+        poll_setup = cycle;
+        poll_transfer(12'h014, 1'b0, 32'd0);
+      end
+      return;
+    end
+    if (cycle == poll_setup + 1) begin
+      penable <= 1'b1;
+      return;
+    end
+    if (cycle == poll_setup + 2) begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      if (pready !== 1'b1 || pslverr !== 1'b0) begin
+        $display("ERROR: STATUS poll at cycle %0d: pready %b pslverr %b", poll_setup, pready,
+                 pslverr);
+        errors++;
+      end
+      case (poll_phase)
+        POLL_BUSY:
+        if (prdata[1] === 1'b0) begin
+          $display("tb: BUSY low in the read set up in cycle %0d, %0d cycles after the stop (bound %0d)",
+                   poll_setup, poll_setup - stop_cycle, busy_bound);
+          poll_phase = POLL_START;
+        end else if (poll_setup - stop_cycle > busy_bound) begin
+          $display("ERROR: BUSY still high %0d cycles after the stop in cycle %0d (bound %0d)",
+                   poll_setup - stop_cycle, stop_cycle, busy_bound);
+          errors++;
+          poll_phase = POLL_DONE;
+        end
+        POLL_START: poll_phase = POLL_RUNNING;
+        POLL_RUNNING:
+        if (prdata[0] === 1'b1) begin
+          $display("tb: new run started, RUNNING read in cycle %0d", poll_setup + 1);
+          poll_phase = POLL_STOP;
+        end else if (poll_setup - start_cycle > 64) begin
+          $display("ERROR: RUNNING still low %0d cycles after the start write in cycle %0d",
+                   poll_setup - start_cycle, start_cycle);
+          errors++;
+          poll_phase = POLL_DONE;
+        end
+        POLL_STOP: poll_phase = POLL_DONE;
+        default: ;
+      endcase
+      return;
+    end
+    if (cycle == poll_setup + 3) begin
+      poll_setup = cycle;
+      case (poll_phase)
+        POLL_BUSY, POLL_RUNNING: poll_transfer(12'h014, 1'b0, 32'd0);
+        POLL_START: begin
+          start_cycle = cycle + 1;
+          poll_transfer(12'h010, 1'b1, 32'd1);
+        end
+        POLL_STOP: poll_transfer(12'h010, 1'b1, 32'd0);
+        default: ;
+      endcase
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -981,8 +1083,11 @@ module tb_rsp #(
       @(posedge clk);
       cycle = edge_count + 1 - origin;
       drive_cycle(cycle);
+      poll_after_stop(cycle);
       if (cycle % 100000 == 0) $display("tb: cycle %0d, %0d items outstanding", cycle, pending());
-      if (cycle > stimulus_end && pending() == 0 && edge_count - last_output > QUIET) break;
+      if (cycle > stimulus_end && pending() == 0 && edge_count - last_output > QUIET &&
+          (poll_phase == POLL_OFF || poll_phase == POLL_DONE))
+        break;
       if (cycle > budget) begin
         $display("ERROR: watchdog: cycle budget %0d spent with %0d items outstanding", budget, pending());
         errors++;
