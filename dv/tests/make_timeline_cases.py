@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Write the top-level timeline cases of the restart, window-age and queue-hold rules"""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+CASES = Path(__file__).resolve().parent / "cases"
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "plant"))
+from body import with_earlier_breathing  # noqa: E402
+
+N = {"small": 256, "large": 512}
+SLOTS = {"small": 2, "large": 8}
+CHANNELS = {"small": 4, "large": 8}
+RAMPS_PER_HOP = {"small": 16, "large": 32}
+MIN_SPACING = {"small": 1920, "large": 2761}
+FIRST_STROBE = 64
+
+WALKER = with_earlier_breathing(
+    {"name": "resident", "position": [0.3, 2.2], "heading": 60,
+     "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.9}]})
+
+
+def base(build, seed, hops):
+    return {"build": build, "seed": seed, "hops": hops,
+            "scene": {"room": "bedroom", "bodies": [WALKER]}}
+
+
+def decision_latency(build):
+    return 6 * N[build] + 192 * SLOTS[build] + 512
+
+
+def tx_restart(build):
+    """Two hops of ramps, one slot without a ramp, then the TX sequence restarts on the grid."""
+    ramps = RAMPS_PER_HOP[build]
+    case = base(build, 81, 6)
+    case.update({"spacing": MIN_SPACING[build] + 200, "tol": 64,
+                 "auto_slots": [{"slot": 0, "body": 0, "span": 6}],
+                 "faults": [{"type": "stop", "ramp": 2 * ramps - 1, "keep": N[build], "count": 2},
+                            {"type": "restart", "ramp": 2 * ramps + 1, "shift": 0}]})
+    return case
+
+
+def long_spacing(build):
+    """The widest spacing: one anchoring ramp, then a strobe three cycles after slot 1's window."""
+    spacing, tol = 0xFFFFF, 2
+    case = base(build, 82, 1)
+    case.update({"spacing": spacing, "tol": tol,
+                 "auto_slots": [{"slot": 0, "body": 0, "span": 6}],
+                 "faults": [{"type": "early", "ramp": 1, "by": -(tol + 4)},
+                            {"type": "stop", "ramp": 1, "keep": N[build],
+                             "count": RAMPS_PER_HOP[build] - 1}],
+                 "end": FIRST_STROBE + spacing + tol + 4 + N[build] + 2000})
+    return case
+
+
+def gap_phase(build, seed, hops, absent):
+    """Every slot manual, one anchoring ramp at spacing 60, then `absent` ramps without strobes."""
+    case = base(build, seed, hops)
+    case.update({"spacing": 60, "tol": 2,
+                 "auto_slots": [{"slot": slot, "body": 0, "span": 1 + slot % 8}
+                                for slot in range(SLOTS[build])],
+                 "faults": [{"type": "stop", "ramp": 0, "keep": N[build], "count": absent + 1}],
+                 "flags": {"paced": 1}})
+    return case
+
+
+def bf_overflow(build):
+    """Three hops of gaps every 60 cycles, then the minimum spacing plus 100 and six hops of ramps."""
+    ramps = RAMPS_PER_HOP[build]
+    case = gap_phase(build, 83, 9, 3 * ramps - 1)
+    case["spacing_changes"] = [{"ramp": 3 * ramps, "spacing": MIN_SPACING[build] + 100}]
+    at = FIRST_STROBE + 60 * 2 * ramps
+    case["registers"] = [{"at": at, "name": "RAMP_SPACING", "value": MIN_SPACING[build] + 100},
+                         {"at": at + 4, "name": "RAMP_TOL", "value": 64},
+                         {"at": at + 8, "name": "REANCHOR", "value": 2}]
+    case["flags"]["final_slot_state"] = 1
+    return case
+
+
+def bf_overflow_stop(build):
+    """Gaps every 60 cycles, a stop after 100 of them, BUSY polled, then a new start."""
+    hops = -(-100 // RAMPS_PER_HOP[build]) + 2
+    case = gap_phase(build, 84, hops, hops * RAMPS_PER_HOP[build] - 1)
+    case["end"] = FIRST_STROBE + 60 * 100
+
+    # Bound the fall of BUSY by the worst case at the minimum spacing plus nine
+    # beamformer passes for the held samples, doubled, as the specification
+    # gives no figure below the minimum spacing
+    passes = 9 * (SLOTS[build] * (8 * CHANNELS[build] + 8) + 23)
+    case["flags"]["busy_bound"] = 2 * (decision_latency(build) + 4 * SLOTS[build] - 1 + passes)
+    return case
+
+
+CASE_MAKERS = {}
+for build in ("small", "large"):
+    CASE_MAKERS[f"{build}_bf_overflow"] = (lambda b: lambda: bf_overflow(b))(build)
+    CASE_MAKERS[f"{build}_bf_overflow_stop"] = (lambda b: lambda: bf_overflow_stop(b))(build)
+CASE_MAKERS["large_tx_restart"] = lambda: tx_restart("large")
+CASE_MAKERS["small_long_spacing"] = lambda: long_spacing("small")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", help="cases to write, all when none is given")
+    args = parser.parse_args()
+    for name in args.names or sorted(CASE_MAKERS):
+        path = CASES / f"{name}.json"
+        path.write_text(json.dumps(CASE_MAKERS[name](), indent=2) + "\n")
+        print(f"wrote {path.relative_to(CASES.parents[2])}")
+
+
+if __name__ == "__main__":
+    main()
