@@ -39,6 +39,9 @@ def tx_restart(build):
                  "auto_slots": [{"slot": 0, "body": 0, "span": 6}],
                  "faults": [{"type": "stop", "ramp": 2 * ramps - 1, "keep": N[build], "count": 2},
                             {"type": "restart", "ramp": 2 * ramps + 1, "shift": 0}]})
+
+    # Drop the last ramp, which the re-anchoring moves into the next hop
+    case["extra_ramps"] = -1
     return case
 
 
