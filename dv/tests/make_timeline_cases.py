@@ -34,7 +34,7 @@ def decision_latency(build):
 def tx_restart(build):
     """Two hops of ramps, one slot without a ramp, then the TX sequence restarts on the grid."""
     ramps = RAMPS_PER_HOP[build]
-    case = base(build, 81, 6)
+    case = base(build, 81, 10)
     case.update({"spacing": MIN_SPACING[build] + 200, "tol": 64,
                  "auto_slots": [{"slot": 0, "body": 0, "span": 6}],
                  "faults": [{"type": "stop", "ramp": 2 * ramps - 1, "keep": N[build], "count": 2},
