@@ -177,8 +177,16 @@ test that disagrees with one of them is resolved in the specification first.
   accepted.
 * A WRONG_TX slot is resolved in the cycle of its strobe. A sample set in the
   cycle in which a window closes is taken before the window closes.
-* The strobe that completes a re-anchoring run counts as EARLY as well as
-  REANCHOR. Sample sets of an OVERRUN ramp count as STRAY.
+* A stray strobe that completes a re-anchoring run counts as EARLY as well
+  as REANCHOR, and a wrong-TX one as WRONG_TX and REANCHOR. Sample sets of an
+  OVERRUN ramp count as STRAY.
+* A window held by the queue limit opens no earlier than the cycle after the
+  previous slot is resolved or accepted. A run that reaches REANCHOR in a
+  held cycle does not re-anchor then, and the next strobe that extends it
+  re-anchors if its own cycle is not held.
+* A held window that opens after E(k) + TOL is open for one cycle only. The
+  specification does not say whether a strobe in that cycle lies in the
+  window, so the model refuses such a case.
 * PAIR_GAP is raised in the cycle the pair's second ramp is resolved, CLIP in
   the cycle of the chirp's last sample, HOP_DONE and LATE in X(h) + 1, and
   ALARM and CANDIDATE in f + 3 in a paced case and in the release cycle
@@ -293,19 +301,26 @@ last sample set a chirp admitted at once would have had, so the testbench's
 latency monitor checks every admission exactly. A late hop adds its release
 cycle to its line of ``exp_timing.txt``.
 
-A paced case fails in the model when eight or more resolved slots may wait
-for issue (the queue limit would hold a window), when the beamformer's queue
-of eight samples could overflow, when 128 or more slow-time samples are
-issued and not yet released, when a hop's swap comes after its hop-end
-event, and when no pending-hop entry is free for a hop.
+The queue limit is replayed too. Before a window opens, the model counts
+the slots resolved and not yet issued and the slow-time samples resolved and
+not yet started in the beamformer, and it opens the window in the first cycle
+in which both counts are below their limits of eight and five. Re-anchoring
+is skipped in a cycle in which either count is at its limit.
+
+A paced case fails in the model when more than eight samples would wait for
+the beamformer, when 128 or more slow-time samples are issued and not yet
+released, when a hop's swap comes after its hop-end event, and when no
+pending-hop entry is free for a hop.
 
 The self-test group ``timeline`` checks the pacing against cycles worked out
 by hand: the admissions of both builds at a spacing below the minimum, a gap
 sample that frees nothing in the small build, a gap sample that frees the
 live ramp of its pair in the large build, and the release of a hop's last
-sample after 0 and 3 kept peaks with the table-ready time that follows. No
-self-test or case reaches the limit of 128 open samples, because the queue
-limits above stop a case long before it. None makes a first chirp wait for
+sample after 0 and 3 kept peaks with the table-ready time that follows, a
+TX sequence restarted on the ramp grid and re-acquired on the third wrong-TX
+strobe, and the windows of gaps every 60 cycles held until the fifth sample ahead of them
+has started in the beamformer. No self-test or case reaches the limit of 128
+open samples, because the queue limits hold the timeline long before it. None makes a first chirp wait for
 the tracker's hold of a hop-power bank either. Worked through by hand, that
 hold ends long before the next hop of the same parity starts, because the
 16 NUM_TX ramp slots of the hop between take far longer than B + 2 cycles.
