@@ -681,6 +681,66 @@ in ``doc/interface.rst``). The two cases around 2,761 cycles bracket it: at
 the minimum no chirp waits, and one cycle below it the first chirp of every
 hop does.
 
+Timeline cases
+~~~~~~~~~~~~~~
+
+These tests take three timeline rules to the top level: a TX sequence that
+restarts on the ramp grid, the widest ramp spacing, and windows held back so
+that the beamformer's queue never overflows. ``dv/tests/make_timeline_cases.py``
+writes their case files, and ``dv/tb/timeline.mk`` registers them. Every
+output is compared with the model, and the cases below the minimum spacing
+run it paced.
+
+The two stop cases set ``busy_bound`` in ``case.txt``. After the closing
+stop, the testbench reads ``STATUS`` every three cycles until BUSY reads low,
+which must happen within the bound, and then writes ``CTRL.ENABLE``. RUNNING
+must read high within 64 cycles of that write, and a second write stops the
+new run. The specification gives no BUSY figure below the minimum spacing,
+so the bound is twice the worst case at the minimum spacing (L_DEC + 4S - 1)
+plus nine beamformer passes: 6,732 cycles in the small build and 21,084 in
+the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-large-tx-restart``
+     - 10
+     - 978,055
+     - Reset values but one manual slot, ``RAMP_SPACING`` 2,961 (the
+       minimum plus 200) and ``RAMP_TOL`` 64. After two hops of ramps, slot
+       64 gets no ramp and the front end restarts at TX0 on the same grid,
+       so every later strobe has the other TX index. Slots 65 to 67 are
+       WRONG_TX gaps whose strobes form a run of three, slot 68 accepts the
+       third, and every later ramp is accepted one slot after its grid
+       position. The columns of hops 7 to 9 are full and valid with the
+       two gap samples in their window.
+   * - ``top-small-long-spacing``
+     - 1
+     - 1,076,805
+     - ``RAMP_SPACING`` 0xFFFFF and ``RAMP_TOL`` 2. One anchoring ramp in
+       cycle a, then a strobe in cycle a + 0x100005, three cycles after slot
+       1's window closes. Slot 1 is MISSING with its bit set in a + 0x100003,
+       the late strobe is EARLY and its sample sets are STRAY.
+   * - ``top-small-bf-overflow``, ``top-large-bf-overflow``
+     - 9
+     - 222,995 and 590,019
+     - Every slot manual, ``RAMP_SPACING`` 60 and ``RAMP_TOL`` 2. One
+       anchoring ramp, cut short by slot 1's window, then three hops of ramp
+       slots without a strobe, so the windows wait for the beamformer and
+       close as MISSING gaps. ``RAMP_SPACING`` is then written to the minimum
+       plus 100 with ``RAMP_TOL`` 64 and ``REANCHOR`` 2, and six hops of
+       ramps follow. The timeline re-anchors, every later hop is released,
+       and ``LAST_HOP`` and ``SLOT_STATE`` are read at the end.
+   * - ``top-small-bf-overflow-stop``, ``top-large-bf-overflow-stop``
+     - 9 and 6
+     - 31,968 and 40,464
+     - The same gaps, with the run stopped 6,000 cycles after the anchor.
+       BUSY falls within the bound and a new start raises RUNNING.
+
 Stress cases
 ~~~~~~~~~~~~
 
