@@ -203,7 +203,8 @@ other kind is not excused.
        either the specification or the RTL must fix that cycle. A copy of
        the model whose held windows open two cycles after the previous
        resolution at the earliest changes, among the expected files of the
-       four queue cases, only this T_end (to 6,129).
+       four queue cases, only this T_end (to 6,129), and the test passes
+       against those expected files on the RTL that holds the windows.
    * - Strobe in the only cycle of a late held window
      - Weakness
      - A held window that opens after E(k) + TOL closes in the next cycle,
