@@ -114,6 +114,27 @@ other kind is not excused.
        No model case does, and the register cases
        (``test-regs-spec-w1c-small``, ``test-regs-spec-w1c-large``) check the
        rule from the ports.
+   * - ``test-top-large-bf-overflow``
+     - Failing test
+     - Records, columns, chirps, ring samples, status and ``LAST_HOP`` equal
+       the model, but hop 0 is presented in cycle 11,249 instead of 11,248.
+       Its last slot (31, TX1) is a held gap. Slot 30 closes as MISSING in
+       cycle 6,126, and in cycle 6,127 four samples and one slot wait, so
+       the model opens the window of slot 31 in 6,127 and closes it in
+       6,128 (T_end). The RTL's release fits a window that opens in 6,128.
+       The specification does not say how soon after the previous slot is
+       resolved a held window whose E(k) + TOL has passed can open, so
+       either the specification or the RTL must fix that cycle. A copy of
+       the model whose held windows open two cycles after the previous
+       resolution at the earliest changes, among the expected files of the
+       four queue cases, only this T_end (to 6,129), and the test passes
+       against those expected files on the RTL that holds the windows.
+   * - Strobe in the only cycle of a late held window
+     - Weakness
+     - A held window that opens after E(k) + TOL closes in the next cycle,
+       and the specification does not say whether a strobe in its opening
+       cycle lies in the window. The model refuses such a case, and no test
+       places a strobe there.
    * - Hop without a pending-hop entry
      - Test gap
      - No test reaches a hop that finds both pending-hop entries taken. Its
@@ -190,24 +211,3 @@ other kind is not excused.
        not followed by one live slot. The inbound walker keeps slot 1 at
        every hop. This is the tracker's behaviour on the changed breathing,
        and its cause has not been analysed beyond that.
-   * - ``test-top-large-bf-overflow``
-     - Failing test
-     - Records, columns, chirps, ring samples, status and ``LAST_HOP`` equal
-       the model, but hop 0 is presented in cycle 11,249 instead of 11,248.
-       Its last slot (31, TX1) is a held gap. Slot 30 closes as MISSING in
-       cycle 6,126, and in cycle 6,127 four samples and one slot wait, so
-       the model opens the window of slot 31 in 6,127 and closes it in
-       6,128 (T_end). The RTL's release fits a window that opens in 6,128.
-       The specification does not say how soon after the previous slot is
-       resolved a held window whose E(k) + TOL has passed can open, so
-       either the specification or the RTL must fix that cycle. A copy of
-       the model whose held windows open two cycles after the previous
-       resolution at the earliest changes, among the expected files of the
-       four queue cases, only this T_end (to 6,129), and the test passes
-       against those expected files on the RTL that holds the windows.
-   * - Strobe in the only cycle of a late held window
-     - Weakness
-     - A held window that opens after E(k) + TOL closes in the next cycle,
-       and the specification does not say whether a strobe in its opening
-       cycle lies in the window. The model refuses such a case, and no test
-       places a strobe there.
