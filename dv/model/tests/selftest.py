@@ -474,6 +474,19 @@ def test_timeline():
     check(slot_view(m, 5) == (True, 2, e(5)), f"slot 5 {slot_view(m, 5)}")
     check(counts(m) == {"WRONG_TX": 1, "STRAY": 512, "PAIR_GAP": 1}, f"errors {counts(m)}")
 
+    step("TX sequence restarted on the grid (large build): wrong-TX strobes re-anchor")
+    def restarted(k, entry):
+        if k >= 5:
+            entry["tx"] = (k + 1) % 2
+    m = run_case(tmp / "restart", "large", 64, 2, restarted)
+    # Strobes 5 to 7 are WRONG_TX gaps and a run of three, so slot 8 takes ramp 7
+    for k in (5, 6, 7):
+        check(slot_view(m, k) == (True, 2, e(k)), f"slot {k} {slot_view(m, k)}")
+    check(slot_view(m, 8) == (False, 0, e(7) + 512), f"slot 8 {slot_view(m, 8)}")
+    check(all(not m.timeline.slots[k].gap for k in range(9, 64)), "gap after the re-anchoring")
+    check(counts(m) == {"WRONG_TX": 3, "REANCHOR": 1, "STRAY": 1024, "PAIR_GAP": 1},
+          f"errors {counts(m)}")
+
     step("cut-short ramp ended by the next strobe")
     def short(k, entry):
         if k == 5:
@@ -527,6 +540,19 @@ def test_timeline():
     check(slot_view(m, 8)[:2] == (True, 1), f"slot 8 {slot_view(m, 8)}")
     check(slot_view(m, 9) == (True, 5, e(8) + 500), f"slot 9 {slot_view(m, 9)}")
     check(slot_view(m, 10) == (False, 0, e(8) + 500 + 512), f"slot 10 {slot_view(m, 10)}")
+
+    step("queue limit: gaps every 60 cycles wait for five samples ahead in the beamformer")
+    events = [("S", START, 0)] + [("D", START + 1 + i, np.zeros(4, dtype=int)) for i in range(N_SMALL)]
+    events.append(("D", 1500, np.zeros(4, dtype=int)))
+    stimulus.write_case(tmp / "held", "small", 1, spacing=60, tol=2, hops=1, events=events,
+                        options={"paced": 1})
+    m = Model(tmp / "held").run().runs[0]
+    # Sample m starts in the beamformer at 169 + 103 m, so the window of slot 11
+    # opens when sample 6 has started, in 169 + 618 + 1, and closes a cycle later
+    for k in range(1, 11):
+        check(slot_view(m, k) == (True, 1, START + 60 * k + 3), f"slot {k} {slot_view(m, k)}")
+    check([slot_view(m, k)[2] for k in (11, 12, 13)] == [789, 892, 995],
+          f"held slots {[slot_view(m, k) for k in (11, 12, 13)]}")
 
     step("overrun: undecided bank read-out time fails, a given one decides")
     def dense(k, entry):
