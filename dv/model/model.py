@@ -128,6 +128,21 @@ class Run:
         y_im = np.concatenate([self.cv[k][1] for k in ks], axis=0)
         return y_re, y_im
 
+    def _hop_end_vectors(self, h):
+        """Channel vectors at the end of hop h: each TX group holds its TX's latest complete chirp."""
+        build = self.build
+        first = h * build.ramps_per_hop
+        groups = []
+        for tx in range(build.num_tx):
+            ks = [k for k in range(first + tx, first + build.ramps_per_hop, build.num_tx)
+                  if k in self.cv]
+            if not ks:
+                return None
+            groups.append(self.cv[ks[-1]])
+        y_re = np.concatenate([group[0] for group in groups], axis=0)
+        y_im = np.concatenate([group[1] for group in groups], axis=0)
+        return y_re, y_im
+
     def _initial_table(self, params):
         table = []
         for cfg in params["slots"]:
@@ -305,7 +320,7 @@ class Run:
             self.records.extend((h, beats) for beats in hop_records)
 
             # Tracker for the next hop's table
-            last = vectors[-1]
+            last = self._hop_end_vectors(h) if good else None
             if last is not None:
                 held = [int(s.state in event.HELD_STATES) for s in state]
                 tracked = [not cfg["manual"] for cfg in params["slots"]]

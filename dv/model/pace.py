@@ -40,6 +40,7 @@ class Pace:
         self.hop_v = {}
         self.hop_power_done = {}
         self.tracker_hops = set()
+        self.held = {}
         self.release_cycle = {}
         self.gap_free = {}
         self.admitted_hops = set()
@@ -80,7 +81,7 @@ class Pace:
         # Wait for the release of the sample that took the TX group
         owner = self.owner.get(slot.tx)
         if owner is not None:
-            if slot.tx == 0 and owner in self.gap_free:
+            if slot.tx == 0 and owner in self.gap_free and owner not in self.held:
                 freed = self.gap_free[owner]
             else:
                 freed = self.release(owner)
@@ -129,21 +130,26 @@ class Pace:
         if sample == 15:
             self.hop_v[hop] = self.v[m]
 
-            # Run the tracker on a hop whose last sample is not a gap
-            if self.hop_set(hop).per_hop()["track_en"] and not self._sample_gap(slot):
+            # Run the tracker on a hop with a complete sample, holding the groups it reads
+            if self.hop_set(hop).per_hop()["track_en"] and self._hop_complete(hop):
                 self.tracker_hops.add(hop)
                 self.hop_power_done[hop] = d + 11
+                for owner in self.owner.values():
+                    if owner // 16 == hop:
+                        self.held[owner] = hop
 
-    def _sample_gap(self, slot):
-        first = slot.k - slot.tx
-        return any(self.gaps.get(k, True) for k in range(first, first + self.build.num_tx))
+    def _hop_complete(self, hop):
+        num_tx = self.build.num_tx
+        first = hop * self.build.ramps_per_hop
+        return any(not any(self.gaps.get(k, True) for k in range(start, start + num_tx))
+                   for start in range(first, first + self.build.ramps_per_hop, num_tx))
 
     def release(self, m):
         """Cycle of the channel-vector release of sample m."""
         if m in self.release_cycle:
             return self.release_cycle[m]
-        hop = m // 16
-        if m % 16 == 15 and hop in self.tracker_hops:
+        hop = self.held.get(m)
+        if hop is not None:
             angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
             peaks = self.kept_peaks(hop)
             if peaks == 0:
