@@ -91,6 +91,10 @@ def build_schedule(spec, ramps, num_tx, spacing, first, samples, rng):
                 later["cycle"] += fault["shift"]
                 later["tx"] = (later["ramp"] - ramp) % num_tx
                 later["phys_tx"] = later["tx"]
+        elif kind == "absent":
+            # Leave out the ramp, and with every, the same ramp of each later period
+            for later in schedule[ramp::fault.get("every", len(schedule))]:
+                later["present"] = False
         elif kind == "stray":
             strays.append((fault["cycle"], fault.get("count", 1)))
         else:

@@ -9,8 +9,9 @@ $(foreach case,$(TRK_LARGE),$(eval $(call TOP_TEST,$(case),large)))
 
 # Tracker cases whose records are also held to the case's own checks
 TRK_CHECKED_SMALL := trk_small_cross trk_small_cross_breathing trk_small_min_range \
-                     trk_small_shadow
-TRK_CHECKED_LARGE := large_trk_cross_long large_trk_cross_unequal large_trk_shadow
+                     trk_small_shadow trk_small_last_gap
+TRK_CHECKED_LARGE := large_trk_cross_long large_trk_cross_unequal large_trk_shadow \
+                     large_trk_last_gap
 
 # Run one checked tracker case end to end: $(1) case name, $(2) build
 define TRACK_TEST

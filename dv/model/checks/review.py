@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from detections import undetected  # noqa: E402
 from outputs import CheckError, records, ring  # noqa: E402
 from physics import angle_step, span_gain  # noqa: E402
-from tracks import crossing, minimum_range, retracked  # noqa: E402
+from tracks import crossing, minimum_range, retracked, tracked  # noqa: E402
 
 FEATURE_FIELDS = ("below_floor", "total", "band0", "band1", "c16", "d16", "env10", "env90",
                   "swing", "alarm_entered", "candidate_entered")
@@ -149,6 +149,8 @@ def main():
                 found = crossing(spec, all_records, entry, log)
             elif kind == "retracked":
                 found = retracked(spec, all_records, entry, log)
+            elif kind == "tracked":
+                found = tracked(spec, all_records, entry, log)
             elif kind == "minimum_range":
                 found = minimum_range(case_dir, all_records, dict(entry, build=spec["build"]), log)
             else:

@@ -104,6 +104,37 @@ def crossing(spec, all_records, options, log):
     return failures
 
 
+def tracked(spec, all_records, options, log):
+    """One occupant gets a live tracked slot within the allowed hops and keeps it to the end."""
+    run = options.get("run", 0)
+    range_tolerance = options.get("range_tolerance", 2)
+    angle_tolerance = options.get("angle_tolerance", 1)
+    hops = sorted({r["hop"] for r in all_records if r["run"] == run})
+    if not hops or hops != list(range(hops[0], hops[-1] + 1)):
+        raise CheckError(f"records of run {run} do not cover a contiguous hop range")
+    bodies = dict(body_tracks(spec, hops))
+    keys = [key for key in bodies if key == options["body"]]
+    if len(keys) != 1:
+        raise CheckError(f"the scene has no one body named {options['body']}")
+    places = bodies[keys[0]]
+    deadline = hops[0] + options["within"]
+    if deadline > hops[-1]:
+        return [f"the records end at hop {hops[-1]}, before the deadline at hop {deadline}"]
+
+    # Find the earliest hop from which one slot generation stays on the occupant
+    by_hop = {h: [r for r in all_records if r["hop"] == h and r["run"] == run] for h in hops}
+    sets = {h: near_slots(by_hop[h], places[h], range_tolerance, angle_tolerance) for h in hops}
+    for h in range(hops[0], deadline + 1):
+        kept = set.intersection(*(sets[k] for k in range(h, hops[-1] + 1)))
+        if kept:
+            log(f"{options['body']}: slot and generation {sorted(kept)} on it from hop {h} to "
+                f"{hops[-1]}")
+            return []
+    bare = [h for h in hops if not sets[h]]
+    return [f"{options['body']}: no live tracked slot stays on it from hop {deadline} or earlier "
+            f"to hop {hops[-1]} (no slot on it at {len(bare)} of {len(hops)} hops)"]
+
+
 def minimum_range(case_dir, all_records, options, log):
     """No tracked slot lies below MIN_RANGE, although CFAR without it sees a peak there."""
     build = Build(options["build"])
