@@ -81,10 +81,14 @@ class Pace:
         # Wait for the release of the sample that took the TX group
         owner = self.owner.get(slot.tx)
         if owner is not None:
-            if slot.tx == 0 and owner in self.gap_free and owner not in self.held:
+            if slot.tx == 0 and owner in self.gap_free:
                 freed = self.gap_free[owner]
             else:
                 freed = self.release(owner)
+
+            # The group the tracker reads stays held until its angle reads end
+            if (slot.tx, owner) in self.held:
+                freed = max(freed, self.angle_reads_done(self.held[slot.tx, owner]) + 1)
             if freed > admit:
                 self.waits.append((slot.hop, slot.sample, slot.tx, owner, freed - admit))
             admit = max(admit, freed)
@@ -134,9 +138,9 @@ class Pace:
             if self.hop_set(hop).per_hop()["track_en"] and self._hop_complete(hop):
                 self.tracker_hops.add(hop)
                 self.hop_power_done[hop] = d + 11
-                for owner in self.owner.values():
+                for tx, owner in self.owner.items():
                     if owner // 16 == hop:
-                        self.held[owner] = hop
+                        self.held[tx, owner] = hop
 
     def _hop_complete(self, hop):
         num_tx = self.build.num_tx
@@ -148,18 +152,19 @@ class Pace:
         """Cycle of the channel-vector release of sample m."""
         if m in self.release_cycle:
             return self.release_cycle[m]
-        hop = self.held.get(m)
-        if hop is not None:
-            angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
-            peaks = self.kept_peaks(hop)
-            if peaks == 0:
-                cycle = angle_start + 2
-            else:
-                cycle = angle_start + peaks * self.build.channels + 4
+        hop = m // 16
+        if m % 16 == 15 and hop in self.tracker_hops:
+            cycle = self.angle_reads_done(hop) + 1
         else:
             cycle = self.v[m] + 1
         self.release_cycle[m] = cycle
         return cycle
+
+    def angle_reads_done(self, hop):
+        """Cycle of the tracker's last channel-vector read for hop."""
+        angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
+        peaks = self.kept_peaks(hop)
+        return angle_start + 1 if peaks == 0 else angle_start + peaks * self.build.channels + 3
 
     # Tracker and feature times
     def detector_end(self, hop):

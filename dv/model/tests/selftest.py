@@ -615,6 +615,31 @@ def test_timeline():
     # Check F(0), the last feature set of hop 0
     check(pace.features_done(0) == 46267 + 465 + 256, f"features {pace.features_done(0)}")
 
+    step("paced read-out: a hop ending on a gap holds the groups of its latest chirps")
+    pace, add = pace_feed("small", tracker, 3)
+    for k in range(16):
+        add(k, 100 + 3000 * k, k == 15)
+    # V = 45209 (the gap of slot 15 reaches the beamformer in 45105), P = 45116,
+    # Q = 45284, G = 45285, so the group of sample 14 is held to 45300
+    check([pace.release(m) for m in (14, 15)] == [43268, 45301],
+          f"small releases {[pace.release(m) for m in (14, 15)]}")
+    admit = add(16, 45150, False)
+    check(admit == 45301, f"small hop 1 admitted at {admit}")
+    check(pace.b[16] == admit + 1061 + 4, f"small b of hop 1 {pace.b[16]}")
+
+    # Large build: sample 15 has a complete TX0 and a TX1 gap, so the TX0 group
+    # holds sample 15 and the TX1 group sample 14, both until 93734
+    for first_gap, slot, cycle in ((False, 32, 93200), (True, 33, 93300)):
+        pace, add = pace_feed("large", tracker, 3)
+        for k in range(32):
+            add(k, 100 + 3000 * k, k == 31)
+        if first_gap:
+            add(32, 93200, True)
+        admit = add(slot, cycle, False)
+        check(admit == 93734, f"large slot {slot} admitted at {admit}")
+    check([pace.release(m) for m in (14, 15)] == [89795, 93734],
+          f"large releases {[pace.release(m) for m in (14, 15)]}")
+
 
 # Tracker
 
