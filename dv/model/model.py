@@ -75,6 +75,9 @@ class Run:
             for hop, sample, tx, owner, wait in self.timeline.pace.waits:
                 self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} waits {wait} cycles "
                          f"for the release of sample {owner % 16} of hop {owner // 16}")
+            for hop, sample, tx, held, wait in self.timeline.pace.hold_waits:
+                self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} waits {wait} cycles "
+                         f"for the channel-vector hold of hop {held}")
         self.log(f"timeline resolved {len(self.slots)} ramp slots, "
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()

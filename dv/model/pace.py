@@ -40,11 +40,11 @@ class Pace:
         self.hop_v = {}
         self.hop_power_done = {}
         self.tracker_hops = set()
-        self.held = {}
         self.release_cycle = {}
         self.gap_free = {}
         self.admitted_hops = set()
         self.waits = []
+        self.hold_waits = []
 
     # Slot queue
     def add(self, slot, cycle):
@@ -85,13 +85,24 @@ class Pace:
                 freed = self.gap_free[owner]
             else:
                 freed = self.release(owner)
-
-            # The group the tracker reads stays held until its angle reads end
-            if (slot.tx, owner) in self.held:
-                freed = max(freed, self.angle_reads_done(self.held[slot.tx, owner]) + 1)
             if freed > admit:
                 self.waits.append((slot.hop, slot.sample, slot.tx, owner, freed - admit))
             admit = max(admit, freed)
+
+        # Wait for the channel-vector hold of every earlier hop with a tracker run
+        earlier = [hop for hop in self.tracker_hops if hop < slot.hop]
+        for hop in earlier:
+            if self.hold_end(hop) > admit:
+                self.hold_waits.append((slot.hop, slot.sample, slot.tx, hop, self.hold_end(hop) - admit))
+                admit = self.hold_end(hop)
+
+        # The chirp's first channel-vector write must follow the tracker's reads
+        if earlier:
+            reads_done = self.angle_reads_done(max(earlier))
+            if admit + 2 * build.n + self.k_clut - 1 <= reads_done:
+                raise ModelError(f"hop {slot.hop} sample {slot.sample} TX {slot.tx}: admitted in "
+                                 f"{admit}, so it writes before the tracker's reads of hop "
+                                 f"{max(earlier)} end in {reads_done}")
 
         # Keep the first chirp of a hop off a hop-power bank the tracker holds
         if slot.hop not in self.admitted_hops:
@@ -134,13 +145,10 @@ class Pace:
         if sample == 15:
             self.hop_v[hop] = self.v[m]
 
-            # Run the tracker on a hop with a complete sample, holding the groups it reads
+            # Run the tracker on a hop with a complete sample
             if self.hop_set(hop).per_hop()["track_en"] and self._hop_complete(hop):
                 self.tracker_hops.add(hop)
                 self.hop_power_done[hop] = d + 11
-                for tx, owner in self.owner.items():
-                    if owner // 16 == hop:
-                        self.held[tx, owner] = hop
 
     def _hop_complete(self, hop):
         num_tx = self.build.num_tx
@@ -165,6 +173,10 @@ class Pace:
         angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
         peaks = self.kept_peaks(hop)
         return angle_start + 1 if peaks == 0 else angle_start + peaks * self.build.channels + 3
+
+    def hold_end(self, hop):
+        """H(hop), the first cycle after the channel-vector hold of a hop with a tracker run."""
+        return max(self.hop_power_done[hop], self.v[16 * hop + 14]) + 1
 
     # Tracker and feature times
     def detector_end(self, hop):

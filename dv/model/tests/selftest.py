@@ -615,28 +615,28 @@ def test_timeline():
     # Check F(0), the last feature set of hop 0
     check(pace.features_done(0) == 46267 + 465 + 256, f"features {pace.features_done(0)}")
 
-    step("paced read-out: a hop ending on a gap holds the groups of its latest chirps")
+    step("paced read-out: the channel-vector hold of a hop ending on a gap")
     pace, add = pace_feed("small", tracker, 3)
     for k in range(16):
         add(k, 100 + 3000 * k, k == 15)
-    # V = 45209 (the gap of slot 15 reaches the beamformer in 45105), P = 45116,
-    # Q = 45284, G = 45285, so the group of sample 14 is held to 45300
+    # The gap of slot 15 reaches the beamformer in 45105, so P = 45116 and
+    # H = max(P, v(14) = 43267) + 1. The gap sample still waits for the reads.
+    check(pace.hold_end(0) == 45117, f"small hold end {pace.hold_end(0)}")
     check([pace.release(m) for m in (14, 15)] == [43268, 45301],
           f"small releases {[pace.release(m) for m in (14, 15)]}")
-    admit = add(16, 45150, False)
-    check(admit == 45301, f"small hop 1 admitted at {admit}")
-    check(pace.b[16] == admit + 1061 + 4, f"small b of hop 1 {pace.b[16]}")
+    admit = add(16, 45100, False)
+    check(admit == 45117, f"small hop 1 admitted at {admit}")
 
-    # Large build: sample 15 has a complete TX0 and a TX1 gap, so the TX0 group
-    # holds sample 15 and the TX1 group sample 14, both until 93734
-    for first_gap, slot, cycle in ((False, 32, 93200), (True, 33, 93300)):
+    # Large build: sample 15 has a complete TX0 and a TX1 gap, whose issue in
+    # 93102 frees the TX0 group, and sample 14 freed the TX1 group in 89795
+    for first_gap, slot in ((False, 32), (True, 33)):
         pace, add = pace_feed("large", tracker, 3)
         for k in range(32):
             add(k, 100 + 3000 * k, k == 31)
         if first_gap:
-            add(32, 93200, True)
-        admit = add(slot, cycle, False)
-        check(admit == 93734, f"large slot {slot} admitted at {admit}")
+            add(32, 93100, True)
+        admit = add(slot, 93100, False)
+        check(admit == 93117, f"large slot {slot} admitted at {admit}")
     check([pace.release(m) for m in (14, 15)] == [89795, 93734],
           f"large releases {[pace.release(m) for m in (14, 15)]}")
 
