@@ -95,6 +95,7 @@ def build_schedule(spec, ramps, num_tx, spacing, first, samples, rng):
             # Leave out the ramp, and with every, the same ramp of each later period
             for later in schedule[ramp::fault.get("every", len(schedule))]:
                 later["present"] = False
+                later["absent"] = True
         elif kind == "stray":
             strays.append((fault["cycle"], fault.get("count", 1)))
         else:
@@ -208,9 +209,10 @@ def main():
             continue
         seen.add((cycle, order))
         lines.append(text)
-    last_strobe = max(entry["cycle"] for entry in schedule if entry["present"])
+    last_strobe = max(entry["cycle"] for entry in schedule if entry["present"] or entry.get("absent"))
     # Stop the run half a spacing after the last ramp, clear of both the
-    # last chirp's hand-off to read-out and the next window's closing
+    # last chirp's hand-off to read-out and the next window's closing. An
+    # absent last ramp counts, so that its slot is resolved before the stop.
     end = max(events[-1][0] + 1, last_strobe + tol + 2) + spacing // 2
     end = spec.get("end", end)
     lines.append(f"E {end}")
