@@ -282,11 +282,19 @@ group for the chirp's slow-time sample, and the chirp of that TX admitted
 next waits for the release of exactly that sample. A gap takes no group, so
 the live TX1 ramp of a pair whose TX0 ramp is a gap is freed by the release
 of the gap sample. A TX1 gap frees the TX0 group of its own sample from the
-cycle after its issue. The release of a hop's last sample follows the tracker's angle reads
-when the tracker runs. For this the model counts the peaks the tracker keeps
-from the hop power of the hop's complete chirps, which it works out ahead of
-the hop engine. The log names every chirp that waits for its group, with
-the sample it waits for.
+cycle after its issue. The tracker runs for every hop with ``TRACK_EN`` and at
+least one complete slow-time sample. The release of such a hop's last sample
+follows the tracker's angle reads. For this the model counts the peaks the
+tracker keeps from the hop power of the hop's complete chirps, which it works
+out ahead of the hop engine. No chirp of a later hop is admitted before H(h),
+the end of the hop's channel-vector hold, and the model fails a case in which
+such a chirp would write its first channel vector before the tracker's last
+read. The log names every chirp that waits for its group or for a hold.
+
+The tracker reads the channel vectors as they stand at the hop end, the
+latest complete chirp of each TX in the hop. When the hop's last sample is a
+gap, these can come from different samples (in the large build, TX0 of
+sample 15 and TX1 of sample 14 when only the last TX1 ramp is a gap).
 
 In ``exp_chirps.txt`` a paced chirp reports its admission cycle less 2, the
 last sample set a chirp admitted at once would have had, so the testbench's
@@ -302,8 +310,10 @@ event, and when no pending-hop entry is free for a hop.
 The self-test group ``timeline`` checks the pacing against cycles worked out
 by hand: the admissions of both builds at a spacing below the minimum, a gap
 sample that frees nothing in the small build, a gap sample that frees the
-live ramp of its pair in the large build, and the release of a hop's last
-sample after 0 and 3 kept peaks with the table-ready time that follows. No
+live ramp of its pair in the large build, the release of a hop's last
+sample after 0 and 3 kept peaks with the table-ready time that follows, and
+the hold H(h) of a hop that ends on a gap, which keeps the next hop's first
+chirp waiting in both builds and its TX1 chirp in the large build. No
 self-test or case reaches the limit of 128 open samples, because the queue
 limits above stop a case long before it. None makes a first chirp wait for
 the tracker's hold of a hop-power bank either. Worked through by hand, that

@@ -102,7 +102,9 @@ Scenario file
      - ``missing``, ``early`` (by cycles), ``wrong_tx``, ``cut_short`` (keep
        samples), ``stop`` (the front end stops in a ramp for a number of
        ramps), ``restart`` (the ramp sequence restarts shifted by cycles),
-       ``stray`` (sample sets outside any ramp)
+       ``stray`` (sample sets outside any ramp), ``absent`` (no strobe and no
+       sample sets for a ramp, and with ``every`` for the same ramp of each
+       later period)
    * - ``reset``
      - A position as in ``registers`` where ``rst_n`` is pulled low for eight
        cycles. With ``"restart": true`` the plant repeats the writes made
@@ -382,8 +384,8 @@ Tracker and large-build tests
 These tests run the tracker on walking, falling and crossing occupants and
 compare every record, column and ring sample with the model, as the other
 top-level tests do. They are registered in ``dv/tb/tracker.mk``. Every
-scenario but the shadowed-slot cases sets ``TRACK_EN`` with ``MAX_DET`` 8
-and its own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and
+scenario but the shadowed-slot and last-gap cases sets ``TRACK_EN`` with
+``MAX_DET`` 8 and its own ``BIRTH``, ``DEATH``, ``DEFAULT_SPAN`` and ``GATE``, so births and
 deaths show in the records as changes of the live flag and the generation.
 The shadowed-slot cases set ``TRACK_EN`` only and leave every other tracker
 register at its reset value. ``DETECT`` stays at its reset value. Because the
@@ -409,6 +411,10 @@ inside a gate never claims a slot. Within 32 hops (0.1 s) of leaving, one
 live tracked slot generation must reach the weaker occupant's range bins, with
 its angle within one bin, and stay on it to the last hop. A body is placed by
 its torso (head to pelvis) and a reflector of the scene by its one point.
+
+A tracked check (``tracked``) needs one live tracked slot generation on a
+named body from a hop no later than the given number of hops after the first
+record to the last hop, with the crossing check's tolerances.
 
 .. list-table::
    :header-rows: 1
@@ -503,6 +509,19 @@ its torso (head to pelvis) and a reflector of the scene by its one point.
      - The same in the large build, with slots 2 to 7 manual, so that only
        two slots are tracked as in the small build. Slot 1 stops, is freed
        and follows the weaker reflector again at the same hops.
+   * - ``top-trk-small-last-gap``
+     - 14
+     - One walker at range bin 44.8 with ``MAX_DET`` 2, ``BIRTH`` 2 and
+       ``DEATH`` 8, ramps 1,970 cycles apart and no ramp in slot 15 of any
+       hop, so every hop ends on a gap and every full column holds 8 gap
+       samples, below ``GAP_LIMIT``. The tracked check needs a slot on the
+       walker by hop 4. Slots 0 and 1 are live on it from hop 2 to the end.
+   * - ``top-large-trk-last-gap``
+     - 12
+     - The same in the large build at range bin 47.3, with ramps 2,811
+       cycles apart and no ramp in slot 31, so the tracker reads TX0 of
+       sample 15 and TX1 of sample 14. Slots 0 and 1 are live on the walker
+       from hop 2 to the end.
 
 The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
 build) each when run three at a time on the shared machine. The shadowed-slot
