@@ -11,7 +11,7 @@ $(foreach case,$(TRK_LARGE),$(eval $(call TOP_TEST,$(case),large)))
 TRK_CHECKED_SMALL := trk_small_cross trk_small_cross_breathing trk_small_min_range \
                      trk_small_shadow trk_small_last_gap
 TRK_CHECKED_LARGE := large_trk_cross_long large_trk_cross_unequal large_trk_shadow \
-                     large_trk_last_gap
+                     large_trk_last_gap large_trk_last_gap_hold
 
 # Run one checked tracker case end to end: $(1) case name, $(2) build
 define TRACK_TEST
