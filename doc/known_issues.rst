@@ -190,3 +190,18 @@ other kind is not excused.
        not followed by one live slot. The inbound walker keeps slot 1 at
        every hop. This is the tracker's behaviour on the changed breathing,
        and its cause has not been analysed beyond that.
+   * - ``test-top-large-trk-last-gap-hold``
+     - Failing test
+     - Large build, ramps 1,300 cycles apart and no ramp in slot 31 of any
+       hop, so the first chirp of each later hop waits for the
+       channel-vector hold. For hop 0 the model gives P(0) = 42,618 from
+       the d of the gap in slot 31, so H(0) = 42,619, and it expects the
+       first chirp of hop 1 to be admitted in 42,619. The RTL admits it in
+       42,618, one cycle before H(0), and the same holds at hops 2 to 5, so
+       the testbench reports 30 chirps and their latencies off by one. Records, columns, ring samples, channel
+       vectors and hop power all equal the model. The chirp admitted one
+       cycle early still writes its first channel vector 459 cycles after
+       the tracker's last read of hop 0. Either the hold ends one cycle
+       before the specification's H(h) or the hop power of a hop whose last
+       ramp is a gap is complete one cycle before D + 11. This has not been
+       resolved.

@@ -522,6 +522,12 @@ record to the last hop, with the crossing check's tolerances.
        cycles apart and no ramp in slot 31, so the tracker reads TX0 of
        sample 15 and TX1 of sample 14. Slots 0 and 1 are live on the walker
        from hop 2 to the end.
+   * - ``top-large-trk-last-gap-hold``
+     - 6
+     - The same at 1,300 cycles, below the minimum spacing, so that many
+       ramps are OVERRUN gaps and the first chirp of hops 1 to 5 waits 441
+       cycles for the channel-vector hold of the hop before. The admissions,
+       channel vectors and records are compared with the paced model.
 
 The checked cases took 48 to 85 s (small build) and 154 to 260 s (large
 build) each when run three at a time on the shared machine. The shadowed-slot
