@@ -217,14 +217,6 @@ other kind is not excused.
        not followed by one live slot. The inbound walker keeps slot 1 at
        every hop. This is the tracker's behaviour on the changed breathing,
        and its cause has not been analysed beyond that.
-   * - Cover point ``valid column streamed``
-     - Test gap
-     - The top-level testbench counts this point on beat 0 of a column when
-       bit 13 is set, but beat 0 is the hop number and the valid flag is bit
-       13 of beat 1. No test reaches hop 8,192, so the point is never hit,
-       and the coverage report fails on it in ``make coverage`` and ``make
-       check`` until the testbench counts it on beat 1. The ``column valid``
-       point of the records is hit in the same runs.
    * - Coverage goal and cover points on the whole suite
      - Missed target
      - The coverage report fails below 90% of the lines or branches of
@@ -243,3 +235,18 @@ other kind is not excused.
        ``top-large-pair-gap`` for it, but none of them hits it in the
        simulator. ``top-cov-large-timeline`` hits it once, so the whole run
        depends on that one case for this point.
+   * - ``test-top-large-trk-last-gap-hold``
+     - Failing test
+     - Large build, ramps 1,300 cycles apart and no ramp in slot 31 of any
+       hop, so the first chirp of each later hop waits for the
+       channel-vector hold. For hop 0 the model gives P(0) = 42,618 from
+       the d of the gap in slot 31, so H(0) = 42,619, and it expects the
+       first chirp of hop 1 to be admitted in 42,619. The RTL admits it in
+       42,618, one cycle before H(0), and the same holds at hops 2 to 5, so
+       the testbench reports 30 chirps and their latencies off by one. Records, columns, ring samples, channel
+       vectors and hop power all equal the model. The chirp admitted one
+       cycle early still writes its first channel vector 459 cycles after
+       the tracker's last read of hop 0. Either the hold ends one cycle
+       before the specification's H(h) or the hop power of a hop whose last
+       ramp is a gap is complete one cycle before D + 11. This has not been
+       resolved.

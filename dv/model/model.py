@@ -76,6 +76,9 @@ class Run:
             for hop, sample, tx, owner, wait in self.timeline.pace.waits:
                 self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} waits {wait} cycles "
                          f"for the release of sample {owner % 16} of hop {owner // 16}")
+            for hop, sample, tx, held, wait in self.timeline.pace.hold_waits:
+                self.log(f"paced read-out: hop {hop} sample {sample} TX {tx} waits {wait} cycles "
+                         f"for the channel-vector hold of hop {held}")
         self.log(f"timeline resolved {len(self.slots)} ramp slots, "
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()
@@ -127,6 +130,21 @@ class Run:
             return None
         y_re = np.concatenate([self.cv[k][0] for k in ks], axis=0)
         y_im = np.concatenate([self.cv[k][1] for k in ks], axis=0)
+        return y_re, y_im
+
+    def _hop_end_vectors(self, h):
+        """Channel vectors at the end of hop h: each TX group holds its TX's latest complete chirp."""
+        build = self.build
+        first = h * build.ramps_per_hop
+        groups = []
+        for tx in range(build.num_tx):
+            ks = [k for k in range(first + tx, first + build.ramps_per_hop, build.num_tx)
+                  if k in self.cv]
+            if not ks:
+                return None
+            groups.append(self.cv[ks[-1]])
+        y_re = np.concatenate([group[0] for group in groups], axis=0)
+        y_im = np.concatenate([group[1] for group in groups], axis=0)
         return y_re, y_im
 
     def _initial_table(self, params):
@@ -314,7 +332,7 @@ class Run:
             self.records.extend((h, beats) for beats in hop_records)
 
             # Tracker for the next hop's table
-            last = vectors[-1]
+            last = self._hop_end_vectors(h) if good else None
             if last is not None:
                 held = [int(s.state in event.HELD_STATES) for s in state]
                 tracked = [not cfg["manual"] for cfg in params["slots"]]

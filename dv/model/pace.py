@@ -47,6 +47,8 @@ class Pace:
         self.waits = []
         self.queued_slots = []
         self.queued_samples = []
+        self.hold_waits = []
+        self.last_chirp_d = {}
 
     # Slot queue
     def add(self, slot, cycle):
@@ -64,6 +66,7 @@ class Pace:
         else:
             issue = self._admit(slot, earliest)
             d = issue + 4 * self.build.n + self.k_clut - 1
+            self.last_chirp_d[slot.hop] = d
         self.queued_slots.append((cycle, issue))
         self.slots[k] = (cycle, issue)
         self.gaps[k] = slot.gap
@@ -92,6 +95,21 @@ class Pace:
             if freed > admit:
                 self.waits.append((slot.hop, slot.sample, slot.tx, owner, freed - admit))
             admit = max(admit, freed)
+
+        # Wait for the channel-vector hold of every earlier hop with a tracker run
+        earlier = [hop for hop in self.tracker_hops if hop < slot.hop]
+        for hop in earlier:
+            if self.hold_end(hop) > admit:
+                self.hold_waits.append((slot.hop, slot.sample, slot.tx, hop, self.hold_end(hop) - admit))
+                admit = self.hold_end(hop)
+
+        # The chirp's first channel-vector write must follow the tracker's reads
+        if earlier:
+            reads_done = self.angle_reads_done(max(earlier))
+            if admit + 2 * build.n + self.k_clut - 1 <= reads_done:
+                raise ModelError(f"hop {slot.hop} sample {slot.sample} TX {slot.tx}: admitted in "
+                                 f"{admit}, so it writes before the tracker's reads of hop "
+                                 f"{max(earlier)} end in {reads_done}")
 
         # Keep the first chirp of a hop off a hop-power bank the tracker holds
         if slot.hop not in self.admitted_hops:
@@ -158,14 +176,16 @@ class Pace:
         if sample == 15:
             self.hop_v[hop] = self.v[m]
 
-            # Run the tracker on a hop whose last sample is not a gap
-            if self.hop_set(hop).per_hop()["track_en"] and not self._sample_gap(slot):
+            # Run the tracker on a hop with a complete sample
+            if self.hop_set(hop).per_hop()["track_en"] and self._hop_complete(hop):
                 self.tracker_hops.add(hop)
-                self.hop_power_done[hop] = d + 11
+                self.hop_power_done[hop] = max(d + 2, self.last_chirp_d[hop] + 11)
 
-    def _sample_gap(self, slot):
-        first = slot.k - slot.tx
-        return any(self.gaps.get(k, True) for k in range(first, first + self.build.num_tx))
+    def _hop_complete(self, hop):
+        num_tx = self.build.num_tx
+        first = hop * self.build.ramps_per_hop
+        return any(not any(self.gaps.get(k, True) for k in range(start, start + num_tx))
+                   for start in range(first, first + self.build.ramps_per_hop, num_tx))
 
     def release(self, m):
         """Cycle of the channel-vector release of sample m."""
@@ -173,16 +193,21 @@ class Pace:
             return self.release_cycle[m]
         hop = m // 16
         if m % 16 == 15 and hop in self.tracker_hops:
-            angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
-            peaks = self.kept_peaks(hop)
-            if peaks == 0:
-                cycle = angle_start + 2
-            else:
-                cycle = angle_start + peaks * self.build.channels + 4
+            cycle = self.angle_reads_done(hop) + 1
         else:
             cycle = self.v[m] + 1
         self.release_cycle[m] = cycle
         return cycle
+
+    def angle_reads_done(self, hop):
+        """Cycle of the tracker's last channel-vector read for hop."""
+        angle_start = max(self.hop_v[hop] + 1, self.detector_end(hop) + 1)
+        peaks = self.kept_peaks(hop)
+        return angle_start + 1 if peaks == 0 else angle_start + peaks * self.build.channels + 3
+
+    def hold_end(self, hop):
+        """H(hop), the first cycle after the channel-vector hold of a hop with a tracker run."""
+        return max(self.hop_power_done[hop], self.v[16 * hop + 14]) + 1
 
     # Tracker and feature times
     def detector_end(self, hop):
