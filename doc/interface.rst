@@ -1427,8 +1427,10 @@ while either of these holds:
   Beamformer).
 
 A window held in this way opens in the first cycle in which neither of them
-holds. It still closes in cycle E(k) + TOL + 1, or in the cycle after it
-opens if that is later, and strobes before it opens are EARLY.
+holds, but not before the second cycle after the slot before it became a
+MISSING or WRONG_TX gap. It still closes in cycle E(k) + TOL + 1, or in the
+cycle after it opens if that is later. Strobes before it opens are EARLY, and
+a strobe in the cycle in which it opens lies in the window.
 
 The sample count keeps the beamformer's queue of eight samples from
 overflowing. While the timeline is held, only the acquiring slot and a window

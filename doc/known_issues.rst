@@ -120,27 +120,12 @@ other kind is not excused.
        No model case does, and the register cases
        (``test-regs-spec-w1c-small``, ``test-regs-spec-w1c-large``) check the
        rule from the ports.
-   * - ``test-top-large-bf-overflow``
-     - Failing test
-     - Records, columns, chirps, ring samples, status and ``LAST_HOP`` equal
-       the model, but hop 0 is presented in cycle 11,249 instead of 11,248.
-       Its last slot (31, TX1) is a held gap. Slot 30 closes as MISSING in
-       cycle 6,126, and in cycle 6,127 four samples and one slot wait, so
-       the model opens the window of slot 31 in 6,127 and closes it in
-       6,128 (T_end). The RTL's release fits a window that opens in 6,128.
-       The specification does not say how soon after the previous slot is
-       resolved a held window whose E(k) + TOL has passed can open, so
-       either the specification or the RTL must fix that cycle. A copy of
-       the model whose held windows open two cycles after the previous
-       resolution at the earliest changes, among the expected files of the
-       four queue cases, only this T_end (to 6,129), and the test passes
-       against those expected files on the RTL that holds the windows.
    * - Strobe in the only cycle of a late held window
-     - Weakness
+     - Test gap
      - A held window that opens after E(k) + TOL closes in the next cycle,
-       and the specification does not say whether a strobe in its opening
-       cycle lies in the window. The model refuses such a case, and no test
-       places a strobe there.
+       and a strobe in its opening cycle lies in the window (Below the
+       minimum spacing, Queue limit). The model refuses a case that places a
+       strobe there, and no test does.
    * - Hop without a pending-hop entry
      - Test gap
      - No test reaches a hop that finds both pending-hop entries taken. Its
@@ -235,18 +220,3 @@ other kind is not excused.
        ``top-large-pair-gap`` for it, but none of them hits it in the
        simulator. ``top-cov-large-timeline`` hits it once, so the whole run
        depends on that one case for this point.
-   * - ``test-top-large-trk-last-gap-hold``
-     - Failing test
-     - Large build, ramps 1,300 cycles apart and no ramp in slot 31 of any
-       hop, so the first chirp of each later hop waits for the
-       channel-vector hold. For hop 0 the model gives P(0) = 42,618 from
-       the d of the gap in slot 31, so H(0) = 42,619, and it expects the
-       first chirp of hop 1 to be admitted in 42,619. The RTL admits it in
-       42,618, one cycle before H(0), and the same holds at hops 2 to 5, so
-       the testbench reports 30 chirps and their latencies off by one. Records, columns, ring samples, channel
-       vectors and hop power all equal the model. The chirp admitted one
-       cycle early still writes its first channel vector 459 cycles after
-       the tracker's last read of hop 0. Either the hold ends one cycle
-       before the specification's H(h) or the hop power of a hop whose last
-       ramp is a gap is complete one cycle before D + 11. This has not been
-       resolved.

@@ -74,13 +74,15 @@ class Timeline:
                 self.end_bound = min(self.end_bound, cycle + self.build.l_dec + 4 * self.build.slots - 1)
         return slot
 
-    def _next_window(self, k, expected, cycle):
+    def _next_window(self, k, expected, cycle, after_gap=False):
         self.k_next = k
         self.e_next = expected
         window = self.window_set(k)
         self.tol_next = window.tol
         self.open_at = None
-        self.open_floor = cycle + 1
+
+        # A window opens two cycles after a gap in the window before it at the earliest
+        self.open_floor = cycle + (2 if after_gap else 1)
 
     def _held(self, cycle):
         return self.pace is not None and self.pace.held(cycle)
@@ -162,7 +164,7 @@ class Timeline:
                 self.status.error("WRONG_TX", cycle)
                 self._load(k, cycle)
                 self._resolve(k, cycle, CAUSE_WRONG_TX)
-                self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing, cycle)
+                self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing, cycle, True)
                 self._join_run(cycle, tx)
             return
         self.status.error("EARLY", cycle)
@@ -193,7 +195,7 @@ class Timeline:
         self._load(k, cycle)
         self.status.error("MISSING", cycle)
         self._resolve(k, cycle, CAUSE_MISSING)
-        self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing, cycle)
+        self._next_window(k + 1, self.e_next + self.window_set(k + 1).spacing, cycle, True)
 
     def run_until(self, hops, budget=None, stop_cycle=None, start_cycle=-1):
         self.hops = hops

@@ -645,16 +645,19 @@ def test_timeline():
     pace, add = pace_feed("small", tracker, 3)
     for k in range(16):
         add(k, 100 + 3000 * k, k == 15)
-    # The gap of slot 15 reaches the beamformer in 45105, so P = 45116 and
+    # The gap of slot 15 reaches the beamformer in D = 45105 and chirp 14 in
+    # D_c = 43163, so P = max(D + 2, D_c + 11) = 45107 and
     # H = max(P, v(14) = 43267) + 1. The gap sample still waits for the reads.
-    check(pace.hold_end(0) == 45117, f"small hold end {pace.hold_end(0)}")
-    check([pace.release(m) for m in (14, 15)] == [43268, 45301],
+    check(pace.hold_end(0) == 45108, f"small hold end {pace.hold_end(0)}")
+    check([pace.release(m) for m in (14, 15)] == [43268, 45292],
           f"small releases {[pace.release(m) for m in (14, 15)]}")
     admit = add(16, 45100, False)
-    check(admit == 45117, f"small hop 1 admitted at {admit}")
+    check(admit == 45108, f"small hop 1 admitted at {admit}")
 
     # Large build: sample 15 has a complete TX0 and a TX1 gap, whose issue in
-    # 93102 frees the TX0 group, and sample 14 freed the TX1 group in 89795
+    # 93102 frees the TX0 group, and sample 14 freed the TX1 group in 89795.
+    # The gap reaches the beamformer in D = 93105 and chirp 30 in D_c = 92194,
+    # so P = max(D + 2, D_c + 11) = 93107 and H = 93108.
     for first_gap, slot in ((False, 32), (True, 33)):
         pace, add = pace_feed("large", tracker, 3)
         for k in range(32):
@@ -662,7 +665,7 @@ def test_timeline():
         if first_gap:
             add(32, 93100, True)
         admit = add(slot, 93100, False)
-        check(admit == 93117, f"large slot {slot} admitted at {admit}")
+        check(admit == 93108, f"large slot {slot} admitted at {admit}")
     check([pace.release(m) for m in (14, 15)] == [89795, 93734],
           f"large releases {[pace.release(m) for m in (14, 15)]}")
 
