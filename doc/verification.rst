@@ -352,8 +352,10 @@ and a rising ``irq``.
 
    * - Cover point
      - Reached by
-   * - Chirp causes 0 to 3 and 5
+   * - Chirp causes 0 to 3
      - ``top-small-faults``, ``top-small-reanchor``, ``top-large-pair-gap``
+   * - Chirp cause 5 (a REANCHOR gap, large build only)
+     - ``top-cov-large-timeline``
    * - Sample gap
      - ``top-small-faults``, ``top-large-pair-gap``
    * - Clipped chirp and record clip flags
