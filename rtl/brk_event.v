@@ -189,35 +189,26 @@ module brk_event #(
   wire                        unused_ok;
   wire [          FILL_W-1:0] f3_fill;
 
-  // Register the hop-end event, because it comes from the ADC ports through the
-  // ingest gates. The deadline loads one less to keep the release cycle.
-  reg                         hop_end_reg;
-  reg  [                31:0] hop_number_reg;
-  reg  [       HOP_CFG_W-1:0] hop_cfg_reg;
+  // The ingest unit registers the hop-end event, so it arrives one cycle after
+  // the hop end, as the deadline load assumes
+  wire [                31:0] hop_number;
+  wire [       HOP_CFG_W-1:0] hop_cfg;
 
-  always @(posedge clk) begin
-    if (!rst_n) hop_end_reg <= 1'b0;
-    else hop_end_reg <= hop_evt_valid & ~hop_evt_start;
-  end
-
-  always @(posedge clk) begin
-    hop_number_reg <= hop_evt_hop;
-    hop_cfg_reg    <= hop_evt_cfg;
-  end
-
-  assign hop_end = hop_end_reg;
-  assign unused_ok = &{1'b0, hop_cfg_reg[HC_MOT_ON_LSB-1:0], hop_cfg_reg[HOP_CFG_W-1:HC_GAP_LIM_LSB], fifo_full};
+  assign hop_end = hop_evt_valid & ~hop_evt_start;
+  assign hop_number = hop_evt_hop;
+  assign hop_cfg = hop_evt_cfg;
+  assign unused_ok = &{1'b0, hop_cfg[HC_MOT_ON_LSB-1:0], hop_cfg[HOP_CFG_W-1:HC_GAP_LIM_LSB], fifo_full};
 
   // Thresholds of the hop-end event, counters compared as count >= limit - 1
-  assign hop_thr[T_MOT_ON+:ENERGY_W] = hop_cfg_reg[HC_MOT_ON_LSB+:ENERGY_W];
-  assign hop_thr[T_MOT_OFF+:ENERGY_W] = hop_cfg_reg[HC_MOT_OFF_LSB+:ENERGY_W];
-  assign hop_thr[T_STILL_IN+:ENERGY_W] = hop_cfg_reg[HC_STILL_IN_LSB+:ENERGY_W];
-  assign hop_thr[T_STILL_OUT+:ENERGY_W] = hop_cfg_reg[HC_STILL_OUT_LSB+:ENERGY_W];
-  assign hop_thr[T_SWING+:7] = hop_cfg_reg[HC_SWING_LSB+:7];
-  assign hop_thr[T_CAND_LIM+:COUNT_W] = hop_cfg_reg[HC_CAND_TO_LSB+:COUNT_W] - 1'b1;
-  assign hop_thr[T_CAND_ZERO] = hop_cfg_reg[HC_CAND_TO_LSB+:COUNT_W] == {COUNT_W{1'b0}};
-  assign hop_thr[T_STILL_LIM+:COUNT_W] = hop_cfg_reg[HC_STILL_N_LSB+:COUNT_W] - 1'b1;
-  assign hop_thr[T_STILL_ZERO] = hop_cfg_reg[HC_STILL_N_LSB+:COUNT_W] == {COUNT_W{1'b0}};
+  assign hop_thr[T_MOT_ON+:ENERGY_W] = hop_cfg[HC_MOT_ON_LSB+:ENERGY_W];
+  assign hop_thr[T_MOT_OFF+:ENERGY_W] = hop_cfg[HC_MOT_OFF_LSB+:ENERGY_W];
+  assign hop_thr[T_STILL_IN+:ENERGY_W] = hop_cfg[HC_STILL_IN_LSB+:ENERGY_W];
+  assign hop_thr[T_STILL_OUT+:ENERGY_W] = hop_cfg[HC_STILL_OUT_LSB+:ENERGY_W];
+  assign hop_thr[T_SWING+:7] = hop_cfg[HC_SWING_LSB+:7];
+  assign hop_thr[T_CAND_LIM+:COUNT_W] = hop_cfg[HC_CAND_TO_LSB+:COUNT_W] - 1'b1;
+  assign hop_thr[T_CAND_ZERO] = hop_cfg[HC_CAND_TO_LSB+:COUNT_W] == {COUNT_W{1'b0}};
+  assign hop_thr[T_STILL_LIM+:COUNT_W] = hop_cfg[HC_STILL_N_LSB+:COUNT_W] - 1'b1;
+  assign hop_thr[T_STILL_ZERO] = hop_cfg[HC_STILL_N_LSB+:COUNT_W] == {COUNT_W{1'b0}};
 
   // Queue of hops waiting for decisions and release
   assign pop = rel_active_reg && rel_beat_reg == LAST_BEAT;
@@ -269,7 +260,7 @@ module brk_event #(
 
       always @(posedge clk) begin
         if (load) begin
-          entry_hop_reg[q] <= hop_number_reg;
+          entry_hop_reg[q] <= hop_number;
           entry_thr_reg[q] <= hop_thr;
         end
       end

@@ -30,8 +30,11 @@ module brk_ingest #(
     output wire                                 hop_evt_valid,
     output wire                                 hop_evt_start,
     output wire [               `BRK_HOP_W-1:0] hop_evt_hop,
-    output wire                                 hop_evt_complete,
     output wire [`BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
+    output wire                                 hop_end_valid,
+    output wire [               `BRK_HOP_W-1:0] hop_end_hop,
+    output wire                                 hop_end_complete,
+    output wire [`BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_end_cfg,
     input  wire                                 cv_release,
     input  wire [            `BRK_CV_TAG_W-1:0] cv_release_tag,
     input  wire [                          1:0] hp_bank_busy,
@@ -63,8 +66,8 @@ module brk_ingest #(
   wire               rec_bank;
   wire [       11:0] rec_cause;
   wire               hop_end;
-  wire [  HOP_W-1:0] hop_end_hop;
-  wire               hop_end_complete;
+  wire [  HOP_W-1:0] timeline_end_hop;
+  wire               timeline_end_complete;
   wire               load_parity;
   wire [        7:0] timeline_err;
   wire [        1:0] bank_busy;
@@ -116,8 +119,8 @@ module brk_ingest #(
       .rec_bank        (rec_bank),
       .rec_cause       (rec_cause),
       .hop_end         (hop_end),
-      .hop_end_hop     (hop_end_hop),
-      .hop_end_complete(hop_end_complete),
+      .hop_end_hop     (timeline_end_hop),
+      .hop_end_complete(timeline_end_complete),
       .cfg_load        (cfg_load),
       .load_parity     (load_parity),
       .hop_number      (hop_number),
@@ -234,12 +237,42 @@ module brk_ingest #(
     end
   end
 
+  // Register each hop end before it leaves the unit, because it comes from the
+  // ADC ports through the timeline. The start event stays in the start cycle.
+  reg                 hop_end_valid_reg;
+  reg [    HOP_W-1:0] hop_end_hop_reg;
+  reg                 hop_end_complete_reg;
+  reg [HOP_CFG_W-1:0] hop_end_cfg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hop_end_valid_reg    <= 1'b0;
+      hop_end_hop_reg      <= {HOP_W{1'b0}};
+      hop_end_complete_reg <= 1'b0;
+    end else begin
+      hop_end_valid_reg <= hop_end;
+      if (hop_end) begin
+        hop_end_hop_reg      <= timeline_end_hop;
+        hop_end_complete_reg <= timeline_end_complete;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) hop_end_cfg_reg <= {HOP_CFG_W{1'b0}};
+    else if (hop_end) hop_end_cfg_reg <= hop_set_reg[timeline_end_hop[0]];
+  end
+
   // Hop events, the start event in the start cycle itself
-  assign hop_evt_valid    = run_start | hop_end;
+  assign hop_evt_valid    = run_start | hop_end_valid_reg;
   assign hop_evt_start    = run_start;
-  assign hop_evt_hop      = run_start ? {HOP_W{1'b0}} : hop_end_hop;
-  assign hop_evt_complete = ~run_start & hop_end_complete;
-  assign hop_evt_cfg      = run_start ? hop_cfg : hop_set_reg[hop_end_hop[0]];
+  assign hop_evt_hop      = run_start ? {HOP_W{1'b0}} : hop_end_hop_reg;
+  assign hop_evt_cfg      = run_start ? hop_cfg : hop_end_cfg_reg;
+
+  assign hop_end_valid    = hop_end_valid_reg;
+  assign hop_end_hop      = hop_end_hop_reg;
+  assign hop_end_complete = hop_end_complete_reg;
+  assign hop_end_cfg      = hop_end_cfg_reg;
 
   assign ingest_err       = {clip_event, timeline_err};
   assign busy             = (|bank_busy) | desc_pending | rd_busy;

@@ -19,6 +19,7 @@ module brk_ingest_checker #(
     input wire [`BRK_DESC_W-1:0] desc_data,
     input wire                   hop_evt_valid,
     input wire                   hop_evt_start,
+    input wire                   hop_end_valid,
     input wire                   cfg_load,
     input wire [            4:0] queue_count,
     input wire [            3:0] rec_valid,
@@ -177,6 +178,10 @@ module brk_ingest_checker #(
       (hop_evt_valid && hop_evt_start) == run_start)
   else $error("start event not in the cycle of run_start");
 
+  a_no_end_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(run_start && hop_end_valid))
+  else $error("registered hop end in the cycle of run_start");
+
   // Samples waiting for the beamformer
   a_bf_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) samples_waiting <= BF_QUEUE_DEPTH)
@@ -222,6 +227,7 @@ bind brk_ingest brk_ingest_checker #(
     .desc_data      (desc_data),
     .hop_evt_valid  (hop_evt_valid),
     .hop_evt_start  (hop_evt_start),
+    .hop_end_valid  (hop_end_valid),
     .cfg_load       (cfg_load),
     .queue_count    (u_desc.count_reg),
     .rec_valid      (rec_valid),

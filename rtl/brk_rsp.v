@@ -118,8 +118,11 @@ module brk_rsp #(
   wire                       hop_evt_valid;
   wire                       hop_evt_start;
   wire [          HOP_W-1:0] hop_evt_hop;
-  wire                       hop_evt_complete;
   wire [      HOP_CFG_W-1:0] hop_evt_cfg;
+  wire                       hop_end_valid;
+  wire [          HOP_W-1:0] hop_end_hop;
+  wire                       hop_end_complete;
+  wire [      HOP_CFG_W-1:0] hop_end_cfg;
   wire                       prof_valid;
   wire [       2*PROF_W-1:0] prof_data;
   wire [          BIN_W-1:0] prof_bin;
@@ -250,8 +253,11 @@ module brk_rsp #(
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_complete(hop_evt_complete),
       .hop_evt_cfg     (hop_evt_cfg),
+      .hop_end_valid   (hop_end_valid),
+      .hop_end_hop     (hop_end_hop),
+      .hop_end_complete(hop_end_complete),
+      .hop_end_cfg     (hop_end_cfg),
       .cv_release      (cv_release),
       .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
@@ -325,11 +331,12 @@ module brk_rsp #(
   ) u_track (
       .clk             (clk),
       .rst_n           (rst_n),
-      .hop_evt_valid   (hop_evt_valid),
-      .hop_evt_start   (hop_evt_start),
-      .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_complete(hop_evt_complete),
-      .hop_evt_cfg     (hop_evt_cfg),
+      .run_start       (run_start),
+      .start_cfg       (active_hop_cfg),
+      .hop_end_valid   (hop_end_valid),
+      .hop_end_hop     (hop_end_hop),
+      .hop_end_complete(hop_end_complete),
+      .hop_end_cfg     (hop_end_cfg),
       .swap_req        (swap_req),
       .swap_ack        (swap_ack),
       .track_table     (track_table),

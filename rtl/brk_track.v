@@ -9,11 +9,12 @@ module brk_track #(
 ) (
     input  wire                                            clk,
     input  wire                                            rst_n,
-    input  wire                                            hop_evt_valid,
-    input  wire                                            hop_evt_start,
-    input  wire [                          `BRK_HOP_W-1:0] hop_evt_hop,
-    input  wire                                            hop_evt_complete,
-    input  wire [           `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_evt_cfg,
+    input  wire                                            run_start,
+    input  wire [           `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] start_cfg,
+    input  wire                                            hop_end_valid,
+    input  wire [                          `BRK_HOP_W-1:0] hop_end_hop,
+    input  wire                                            hop_end_complete,
+    input  wire [           `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_end_cfg,
     input  wire                                            swap_req,
     output wire                                            swap_ack,
     output wire [             `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
@@ -92,9 +93,8 @@ module brk_track #(
   reg  [               CV_TAG_W-1:0] last_tag_reg;
   reg                                ack_reg;
 
-  wire                               run_start = hop_evt_valid & hop_evt_start;
-  wire                               hop_end = hop_evt_valid & ~hop_evt_start;
-  wire                               run_next = hop_evt_cfg[HC_TRACK_EN] & hop_evt_complete;
+  wire                               hop_end = hop_end_valid;
+  wire                               run_next = hop_end_cfg[HC_TRACK_EN] & hop_end_complete;
   wire                               track_en = cfg_reg[HC_TRACK_EN];
   wire [                COUNT_W-1:0] birth_count = cfg_reg[HC_BIRTH_LSB+:COUNT_W];
   wire [                COUNT_W-1:0] death_count = cfg_reg[HC_DEATH_LSB+:COUNT_W];
@@ -115,9 +115,16 @@ module brk_track #(
   wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] core_det_angle;
   wire                               core_busy;
 
+  // The hop-end event arrives registered, one cycle after the hop end. Take
+  // the phase as already left idle in that cycle, so that every output keeps
+  // the cycle it would have with the event in the hop-end cycle itself.
+  wire [                PHASE_W-1:0] phase_now;
+
+  assign phase_now = (phase_reg == PH_IDLE) & hop_end ? (run_next ? PH_POWER : PH_READY) : phase_reg;
+
   // Swap handshake; a request with no closed hop outstanding is the hop 0 swap
-  wire                               table_ready = (phase_reg == PH_READY) | (phase_reg == PH_IDLE);
-  wire                               apply_swap = ack_reg & (phase_reg == PH_READY);
+  wire table_ready = (phase_now == PH_READY) | (phase_now == PH_IDLE);
+  wire apply_swap = ack_reg & (phase_now == PH_READY);
 
   always @(posedge clk) begin
     if (!rst_n || run_start) begin
@@ -130,20 +137,20 @@ module brk_track #(
   assign swap_ack         = ack_reg;
 
   // Phase of the closed hop
-  assign core_start       = (phase_reg == PH_POWER) & hp_done_valid;
+  assign core_start       = (phase_now == PH_POWER) & hp_done_valid;
   assign core_assoc_start = (phase_reg == PH_DECIDE) & decided_reg;
 
   always @(posedge clk) begin
     if (!rst_n || run_start) begin
       phase_reg <= PH_IDLE;
     end else begin
-      case (phase_reg)
-        PH_IDLE:   if (hop_end) phase_reg <= run_next ? PH_POWER : PH_READY;
-        PH_POWER:  if (hp_done_valid) phase_reg <= PH_SCAN;
+      case (phase_now)
+        PH_IDLE:   phase_reg <= PH_IDLE;
+        PH_POWER:  phase_reg <= hp_done_valid ? PH_SCAN : PH_POWER;
         PH_SCAN:   if (core_scan_done) phase_reg <= PH_DECIDE;
         PH_DECIDE: if (decided_reg) phase_reg <= PH_ASSOC;
         PH_ASSOC:  if (core_assoc_done) phase_reg <= PH_READY;
-        PH_READY:  if (apply_swap) phase_reg <= PH_IDLE;
+        PH_READY:  phase_reg <= apply_swap ? PH_IDLE : PH_READY;
         default:   phase_reg <= PH_IDLE;
       endcase
     end
@@ -151,7 +158,7 @@ module brk_track #(
 
   always @(posedge clk) begin
     if (hop_end) begin
-      cfg_reg <= hop_evt_cfg;
+      cfg_reg <= hop_end_cfg;
     end
   end
 
@@ -162,8 +169,8 @@ module brk_track #(
       last_sample_reg <= 1'b0;
     end else if (hop_end) begin
       run_reg         <= run_next;
-      decided_reg     <= 1'b0;
-      last_sample_reg <= 1'b0;
+      decided_reg     <= decisions_done;
+      last_sample_reg <= bf_sample_valid & bf_sample_last;
     end else begin
       if (decisions_done) decided_reg <= 1'b1;
       if (bf_sample_valid & bf_sample_last) last_sample_reg <= 1'b1;
@@ -184,7 +191,8 @@ module brk_track #(
   assign hp_bank_busy = bank_busy_reg;
 
   // Release each sample's channel vectors, the hop's last after the tracker's reads
-  wire bf_release = bf_sample_valid & ~(bf_sample_last & run_reg);
+  wire run_now = hop_end ? run_next : run_reg;
+  wire bf_release = bf_sample_valid & ~(bf_sample_last & run_now);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,7 +224,7 @@ module brk_track #(
   reg [HOLD_HOP_W-1:0] hold_hop_reg;
   reg second_last_reg;
 
-  wire power_ready = (phase_reg != PH_POWER) | hp_done_valid;
+  wire power_ready = (phase_now != PH_POWER) | hp_done_valid;
   wire second_last_end = bf_sample_valid & (bf_sample_tag[3:0] == SECOND_LAST_SAMPLE);
 
   always @(posedge clk) begin
@@ -231,7 +239,7 @@ module brk_track #(
     if (!rst_n || run_start) begin
       hold_reg <= 1'b0;
     end else if (hop_end) begin
-      hold_reg <= run_next;
+      hold_reg <= run_next & ~(power_ready & (second_last_reg | second_last_end));
     end else if (power_ready & (second_last_reg | second_last_end)) begin
       hold_reg <= 1'b0;
     end
@@ -241,12 +249,13 @@ module brk_track #(
     if (!rst_n) begin
       hold_hop_reg <= {HOLD_HOP_W{1'b0}};
     end else if (hop_end) begin
-      hold_hop_reg <= hop_evt_hop[HOLD_HOP_W-1:0];
+      hold_hop_reg <= hop_end_hop[HOLD_HOP_W-1:0];
     end
   end
 
-  assign cv_hold     = hold_reg;
-  assign cv_hold_hop = hold_hop_reg;
+  // Raise the hold in the event cycle itself
+  assign cv_hold     = hop_end ? run_next : hold_reg;
+  assign cv_hold_hop = hop_end ? hop_end_hop[HOLD_HOP_W-1:0] : hold_hop_reg;
 
   // Detector: CA-CFAR and peak list, then the angle of each peak
   wire [              3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
@@ -402,18 +411,18 @@ module brk_track #(
       wire [        GEN_W-1:0] gen = entry_reg[TT_GEN_LSB+:GEN_W];
 
       // Run-start entry from the run-start set
-      wire                     start_manual = hop_evt_cfg[SC+SC_MANUAL];
+      wire                     start_manual = start_cfg[SC+SC_MANUAL];
       wire [         TT_W-1:0] start_entry;
 
       assign start_entry[TT_LIVE] = start_manual;
       assign start_entry[TT_MANUAL] = start_manual;
       assign start_entry[TT_GEN_LSB+:GEN_W] = gen + 1'b1;
       assign start_entry[TT_RANGE_LSB+:RANGE_W] =
-          start_manual ? hop_evt_cfg[SC+SC_RANGE_LSB+:RANGE_W] : {RANGE_W{1'b0}};
+          start_manual ? start_cfg[SC+SC_RANGE_LSB+:RANGE_W] : {RANGE_W{1'b0}};
       assign start_entry[TT_SPAN_LSB+:SPAN_W] =
-          start_manual ? hop_evt_cfg[SC+SC_SPAN_LSB+:SPAN_W] : FREE_SPAN;
+          start_manual ? start_cfg[SC+SC_SPAN_LSB+:SPAN_W] : FREE_SPAN;
       assign start_entry[TT_ANGLE_LSB+:FIELD_ANGLE_W] =
-          start_manual ? hop_evt_cfg[SC+SC_ANGLE_LSB+:FIELD_ANGLE_W] : {FIELD_ANGLE_W{1'b0}};
+          start_manual ? start_cfg[SC+SC_ANGLE_LSB+:FIELD_ANGLE_W] : {FIELD_ANGLE_W{1'b0}};
 
       // Tracker update
       wire held = slot_held[slot];
@@ -581,7 +590,7 @@ module brk_track #(
 
   // A table waiting for its swap is not work in progress: after a stop the
   // swap never comes, and the next run start rebuilds the table anyway
-  assign busy = (phase_reg != PH_IDLE) & (phase_reg != PH_READY) | core_busy | release_reg |
+  assign busy = (phase_now != PH_IDLE) & (phase_now != PH_READY) | core_busy | release_reg |
       ack_reg;
 
 endmodule

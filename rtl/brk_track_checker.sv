@@ -51,6 +51,12 @@ module brk_track_checker #(
       track_table
   ));
 
+  // The closed hop's set reaches cfg_reg one cycle after the hop-end event,
+  // which no swap may use
+  no_swap_at_hop_end :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      hop_evt_valid && !hop_evt_start |-> !swap_ack);
+
   // Hop order
   hop_end_after_swap :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
@@ -111,9 +117,9 @@ bind brk_track brk_track_checker #(
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .hop_evt_valid    (hop_evt_valid),
-    .hop_evt_start    (hop_evt_start),
-    .hop_evt_complete (hop_evt_complete),
+    .hop_evt_valid    (run_start | hop_end_valid),
+    .hop_evt_start    (run_start),
+    .hop_evt_complete (hop_end_complete),
     .swap_req         (swap_req),
     .swap_ack         (swap_ack),
     .track_table      (track_table),
@@ -128,7 +134,7 @@ bind brk_track brk_track_checker #(
     .hp_bank_busy     (hp_bank_busy),
     .cv_hold          (cv_hold),
     .phase_reg        (phase_reg),
-    .run_reg          (run_reg),
+    .run_reg          (run_now),
     .last_sample_reg  (last_sample_reg),
     .core_vectors_read(core_vectors_read)
 );

@@ -24,7 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_feat.v" -match "*'square_reg'*"
 // The tracker names the held hop by the low bits of the hop-end event's hop
 // and needs only the parity of the hop-power done. The gap flags repeat what
 // the hop-end event tells, and the bound checker compares them with it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hop_evt_hop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hop_end_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_last_gap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'bf_sample_gap'*"

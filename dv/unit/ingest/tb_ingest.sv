@@ -51,8 +51,11 @@ module tb_ingest #(
   wire                  hop_evt_valid;
   wire                  hop_evt_start;
   wire  [         31:0] hop_evt_hop;
-  wire                  hop_evt_complete;
   wire  [HOP_CFG_W-1:0] hop_evt_cfg;
+  wire                  hop_end_valid;
+  wire  [         31:0] hop_end_hop;
+  wire                  hop_end_complete;
+  wire  [HOP_CFG_W-1:0] hop_end_cfg;
   logic                 cv_release = 1'b0;
   logic [ CV_TAG_W-1:0] cv_release_tag = '0;
   logic [          1:0] hp_bank_busy = 2'b00;
@@ -90,8 +93,11 @@ module tb_ingest #(
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_complete(hop_evt_complete),
       .hop_evt_cfg     (hop_evt_cfg),
+      .hop_end_valid   (hop_end_valid),
+      .hop_end_hop     (hop_end_hop),
+      .hop_end_complete(hop_end_complete),
+      .hop_end_cfg     (hop_end_cfg),
       .cv_release      (cv_release),
       .cv_release_tag  (cv_release_tag),
       .hp_bank_busy    (hp_bank_busy),
@@ -475,8 +481,13 @@ module tb_ingest #(
     end
   end
 
-  // Hop events and loads
+  // Hop events and loads. A hop end leaves the unit registered, one cycle
+  // after the cycle that resolves the hop's last slot.
   always @(posedge clk) begin
+    if (hop_end_valid != (hop_evt_valid && !hop_evt_start))
+      fail("registered hop end differs from the hop event");
+    if (hop_end_valid && (hop_end_hop != hop_evt_hop || hop_end_cfg != hop_evt_cfg))
+      fail("registered hop end carries another hop or set than the hop event");
     if (hop_evt_valid) begin
       if (hop_evt_start) begin
         if (cyc != run_start_cycle) fail("start event not in the cycle of run_start");
@@ -492,12 +503,14 @@ module tb_ingest #(
           fail($sformatf("hop event for hop %0d, expected %0d", hop_evt_hop, next_hop_event));
         if (!set_of_hop.exists(hop_evt_hop) || hop_evt_cfg != set_of_hop[hop_evt_hop])
           fail($sformatf("hop %0d event carries the wrong per-hop set", hop_evt_hop));
-        if (hop_evt_complete != complete)
-          fail($sformatf("hop %0d complete sample flag %0b", hop_evt_hop, hop_evt_complete));
-        if (expect_end.exists(hop_evt_hop) && expect_end[hop_evt_hop] != cyc)
+        if (hop_end_complete != complete)
+          fail($sformatf("hop %0d complete sample flag %0b", hop_evt_hop, hop_end_complete));
+        if (expect_end.exists(hop_evt_hop) && expect_end[hop_evt_hop] + 1 != cyc)
           fail($sformatf(
-               "hop %0d ended at %0d, expected %0d", hop_evt_hop, cyc, expect_end[hop_evt_hop]));
-        $display("[%0d] hop %0d ended, complete sample %0b", cyc, hop_evt_hop, hop_evt_complete);
+               "hop %0d ended at %0d, expected %0d", hop_evt_hop, cyc - 1, expect_end[hop_evt_hop]
+               ));
+        $display("[%0d] hop %0d ended, complete sample %0b", cyc - 1, hop_evt_hop,
+                 hop_end_complete);
         next_hop_event++;
       end
     end

@@ -57,6 +57,10 @@ module tb_track #(
   logic [31:0] hop_evt_hop = '0;
   logic hop_evt_complete = 1'b0;
   logic [CFG_W-1:0] hop_evt_cfg = '0;
+  logic hop_end_valid = 1'b0;
+  logic [31:0] hop_end_hop = '0;
+  logic hop_end_complete = 1'b0;
+  logic [CFG_W-1:0] hop_end_cfg = '0;
   logic swap_req = 1'b0;
   logic swap_ack;
   logic [TT_W*S-1:0] track_table;
@@ -90,11 +94,12 @@ module tb_track #(
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .hop_evt_valid   (hop_evt_valid),
-      .hop_evt_start   (hop_evt_start),
-      .hop_evt_hop     (hop_evt_hop),
-      .hop_evt_complete(hop_evt_complete),
-      .hop_evt_cfg     (hop_evt_cfg),
+      .run_start       (hop_evt_valid && hop_evt_start),
+      .start_cfg       (hop_evt_cfg),
+      .hop_end_valid   (hop_end_valid),
+      .hop_end_hop     (hop_end_hop),
+      .hop_end_complete(hop_end_complete),
+      .hop_end_cfg     (hop_end_cfg),
       .swap_req        (swap_req),
       .swap_ack        (swap_ack),
       .track_table     (track_table),
@@ -1200,6 +1205,17 @@ module tb_track #(
       $fatal(1, "tb_track failed");
     end
     $finish;
+  end
+
+  // Register each hop end as the ingest unit does, after every stimulus
+  // process so that their random seeds stay as they were
+  always @(posedge clk) begin
+    hop_end_valid <= rst_n && hop_evt_valid && !hop_evt_start;
+    if (hop_evt_valid && !hop_evt_start) begin
+      hop_end_hop      <= hop_evt_hop;
+      hop_end_complete <= hop_evt_complete;
+      hop_end_cfg      <= hop_evt_cfg;
+    end
   end
 
 endmodule
