@@ -237,42 +237,49 @@ module brk_ingest #(
     end
   end
 
-  // Register each hop end before it leaves the unit, because it comes from the
-  // ADC ports through the timeline. The start event stays in the start cycle.
-  reg                 hop_end_valid_reg;
-  reg [    HOP_W-1:0] hop_end_hop_reg;
-  reg                 hop_end_complete_reg;
-  reg [HOP_CFG_W-1:0] hop_end_cfg_reg;
+  // Register the hop events before they leave the unit, because a hop end
+  // comes from the ADC ports through the timeline and a start from the busy
+  // flags of every unit. Both reach the other units in the next cycle. The
+  // hop number, flag and set load in every cycle and count only with the
+  // valid flag, which keeps the timeline's hop end off their load enables.
+  reg                 hop_evt_valid_reg;
+  reg                 hop_evt_start_reg;
+  reg [    HOP_W-1:0] hop_evt_hop_reg;
+  reg                 hop_evt_complete_reg;
+  reg [HOP_CFG_W-1:0] hop_evt_cfg_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hop_end_valid_reg    <= 1'b0;
-      hop_end_hop_reg      <= {HOP_W{1'b0}};
-      hop_end_complete_reg <= 1'b0;
+      hop_evt_valid_reg <= 1'b0;
+      hop_evt_start_reg <= 1'b0;
     end else begin
-      hop_end_valid_reg <= hop_end;
-      if (hop_end) begin
-        hop_end_hop_reg      <= timeline_end_hop;
-        hop_end_complete_reg <= timeline_end_complete;
-      end
+      hop_evt_valid_reg <= run_start | hop_end;
+      hop_evt_start_reg <= run_start;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) hop_end_cfg_reg <= {HOP_CFG_W{1'b0}};
-    else if (hop_end) hop_end_cfg_reg <= hop_set_reg[timeline_end_hop[0]];
+    if (!rst_n) begin
+      hop_evt_hop_reg      <= {HOP_W{1'b0}};
+      hop_evt_complete_reg <= 1'b0;
+      hop_evt_cfg_reg      <= {HOP_CFG_W{1'b0}};
+    end else begin
+      hop_evt_hop_reg      <= run_start ? {HOP_W{1'b0}} : timeline_end_hop;
+      hop_evt_complete_reg <= ~run_start & timeline_end_complete;
+      hop_evt_cfg_reg      <= run_start ? hop_cfg : hop_set_reg[timeline_end_hop[0]];
+    end
   end
 
-  // Hop events, the start event in the start cycle itself
-  assign hop_evt_valid    = run_start | hop_end_valid_reg;
-  assign hop_evt_start    = run_start;
-  assign hop_evt_hop      = run_start ? {HOP_W{1'b0}} : hop_end_hop_reg;
-  assign hop_evt_cfg      = run_start ? hop_cfg : hop_end_cfg_reg;
+  // Hop events, and the hop ends alone for the tracker
+  assign hop_evt_valid    = hop_evt_valid_reg;
+  assign hop_evt_start    = hop_evt_start_reg;
+  assign hop_evt_hop      = hop_evt_hop_reg;
+  assign hop_evt_cfg      = hop_evt_cfg_reg;
 
-  assign hop_end_valid    = hop_end_valid_reg;
-  assign hop_end_hop      = hop_end_hop_reg;
-  assign hop_end_complete = hop_end_complete_reg;
-  assign hop_end_cfg      = hop_end_cfg_reg;
+  assign hop_end_valid    = hop_evt_valid_reg & ~hop_evt_start_reg;
+  assign hop_end_hop      = hop_evt_hop_reg;
+  assign hop_end_complete = hop_evt_complete_reg;
+  assign hop_end_cfg      = hop_evt_cfg_reg;
 
   assign ingest_err       = {clip_event, timeline_err};
   assign busy             = (|bank_busy) | desc_pending | rd_busy;

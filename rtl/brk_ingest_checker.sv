@@ -175,8 +175,10 @@ module brk_ingest_checker #(
 
   a_start_event :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-      (hop_evt_valid && hop_evt_start) == run_start)
-  else $error("start event not in the cycle of run_start");
+      (hop_evt_valid && hop_evt_start) == $past(
+      run_start
+  ))
+  else $error("start event not in the cycle after run_start");
 
   a_no_end_at_start :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(run_start && hop_end_valid))

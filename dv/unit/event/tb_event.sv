@@ -59,8 +59,9 @@ module tb_event #(
 
   always #1 clk = ~clk;
 
-  // Hop end as the ingest unit registers it
+  // Hop events as the ingest unit registers them
   logic                 end_valid_reg = 1'b0;
+  logic                 end_start_reg = 1'b0;
   logic [         31:0] end_hop_reg = '0;
   logic [HOP_CFG_W-1:0] end_cfg_reg = '0;
 
@@ -72,10 +73,10 @@ module tb_event #(
       .clk              (clk),
       .rst_n            (rst_n),
       .run_start        (run_start),
-      .hop_evt_valid    (hop_evt_start || end_valid_reg),
-      .hop_evt_start    (hop_evt_start),
-      .hop_evt_hop      (hop_evt_start ? 32'd0 : end_hop_reg),
-      .hop_evt_cfg      (hop_evt_start ? hop_evt_cfg : end_cfg_reg),
+      .hop_evt_valid    (end_valid_reg),
+      .hop_evt_start    (end_start_reg),
+      .hop_evt_hop      (end_hop_reg),
+      .hop_evt_cfg      (end_cfg_reg),
       .feat_valid       (feat_valid),
       .feat_data        (feat_data),
       .track_table      (track_table),
@@ -601,11 +602,12 @@ module tb_event #(
     $finish;
   end
 
-  // Register each hop end as the ingest unit does, after every stimulus
+  // Register the hop events as the ingest unit does, after every stimulus
   // process so that their random seeds stay as they were
   always @(posedge clk) begin
-    end_valid_reg <= rst_n && hop_evt_valid && !hop_evt_start;
-    if (hop_evt_valid && !hop_evt_start) begin
+    end_valid_reg <= rst_n && hop_evt_valid;
+    end_start_reg <= rst_n && hop_evt_valid && hop_evt_start;
+    if (hop_evt_valid) begin
       end_hop_reg <= hop_evt_hop;
       end_cfg_reg <= hop_evt_cfg;
     end

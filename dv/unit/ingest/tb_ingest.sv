@@ -490,7 +490,7 @@ module tb_ingest #(
       fail("registered hop end carries another hop or set than the hop event");
     if (hop_evt_valid) begin
       if (hop_evt_start) begin
-        if (cyc != run_start_cycle) fail("start event not in the cycle of run_start");
+        if (cyc != run_start_cycle + 1) fail("start event not in the cycle after run_start");
         if (hop_evt_hop != 0 || hop_evt_cfg != set_of_hop[0]) fail("start event hop or set wrong");
       end else begin
         bit complete;
