@@ -41,11 +41,17 @@ Hand-offs
        gap's when it is resolved and every earlier slot's descriptor has been
        sent. Field positions are ``DESC_*`` in ``brk_defs.vh``.
    * - ``hop_evt_*``
-     - ingest, track, stft, feat, event
-     - ``hop_evt_start`` marks the run start (hop 0, the run-start set).
-       Otherwise the pulse is the hop-end event of hop ``hop_evt_hop`` in
-       cycle T_end, with the hop's own per-hop set and whether the hop has
-       a complete slow-time sample. Consumers capture the set on the pulse.
+     - ingest, stft, feat, event
+     - From registers, one cycle after the event. ``hop_evt_start`` marks
+       the run start (hop 0, the run-start set). Otherwise the pulse is the
+       hop-end event of hop ``hop_evt_hop`` in cycle T_end + 1, with the
+       hop's own per-hop set. Consumers capture the set on the pulse.
+   * - ``hop_end_*``
+     - ingest, track
+     - The hop-end event alone, from registers, in cycle T_end + 1: hop
+       number, per-hop set and whether the hop has a complete slow-time
+       sample. The tracker takes ``run_start`` and the active set
+       (``start_cfg``) for the start.
    * - ``prof_*``
      - rfft, clutter
      - For each range bin, lane a then lane b on consecutive cycles, frame 0

@@ -743,3 +743,39 @@ it where the rule itself changed.
      - ``test-top-trk-small-last-gap``, ``test-top-large-trk-last-gap``,
        ``test-track_small``, ``test-track_large``, ``test-ingest_small``,
        ``test-ingest_large``
+
+Timing across unit boundaries
+-----------------------------
+
+A synthesis with the nine units kept as instances, as the unit layouts see
+them, found the crossing path below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - UB-1
+     - Small build, units kept: the phase of ``brk_track`` through its
+       ``busy``, ``pipeline_busy``, the start of ``brk_regs``, ``run_start``
+       and the hop-event logic of ``brk_ingest`` back to the phase and the
+       slot entries of ``brk_track``, -324 ps at 1,666 ps. Large build, the
+       APB strobe through ``run_start`` and the hop event to the
+       ``cfg_reg`` of ``brk_track``, -261 ps. The timeline's hop end reached
+       the tracker's registers in the same cycle.
+     - Serious
+     - The hop events leave ``brk_ingest`` from registers. The tracker takes
+       ``run_start`` itself and the registered hop end on ``hop_end_*``, and
+       keeps the cycles of ``cv_hold``, ``busy`` and the swap handshake from
+       its phase in the event cycle. The event unit drops its own register.
+       Still open: ``run_start`` into ``brk_ingest`` and ``brk_track``
+       (``doc/known_issues.rst``).
+     - ``make synth-unit UNIT=brk_rsp`` with ``SYNTH_KEEP``
+       (``doc/timing.rst``), ``test-track_small``, ``test-track_large``,
+       ``test-event_small``, ``test-event_large``, ``test-ingest_small``,
+       ``test-ingest_large``, ``formal-event``, ``formal-ingest``, the
+       top-level tests of the registered hand-offs

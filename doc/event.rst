@@ -13,7 +13,9 @@ Pending hops
 Each hop-end event (``hop_evt_valid`` with ``hop_evt_start`` low) opens an
 entry in a queue of two pending hops. The entry holds the hop number, the
 event thresholds of the hop's own per-hop set (``HC_*`` fields of
-``hop_evt_cfg``) and a deadline counter loaded with L_DEC - 4. A feature set is
+``hop_evt_cfg``) and a deadline counter loaded with L_DEC - 4. The event
+reaches the unit in T_end + 1 from the registers of the ingest unit, and the
+entry is opened in that cycle. A feature set is
 matched to the entry whose hop number equals its ``FT_HOP`` field, so every
 decision uses the thresholds of its own hop, whatever has been written to the
 registers since.

@@ -30,7 +30,8 @@ Structure
    * - ``brk_ingest_hop_incr``
      - Hop counter increment with the carry across a register
    * - ``brk_ingest``
-     - Per-hop sets and the ``hop_evt_*`` outputs
+     - Per-hop sets, the hop-end registers and the ``hop_evt_*`` and
+       ``hop_end_*`` outputs
 
 Timeline
 --------
@@ -161,17 +162,22 @@ Hop events and loads
 
 ``cfg_load`` is high in the cycle the window of a hop's first slot opens,
 from hop 1 on. The per-hop set on ``hop_cfg`` is captured in the next cycle
-and kept by hop parity until the hop's event. The start event is
-``run_start`` itself, with the run-start set, so the track table is rebuilt
-in the start cycle.
+and kept by hop parity until the hop's event. The start event carries the
+run-start set and leaves the unit in the cycle after ``run_start``. The
+tracker takes ``run_start`` itself, so the track table is still rebuilt in
+the start cycle.
 
-The hop-end event is asserted in T_end itself, the cycle in which the hop's
-last slot is resolved. For a complete last chirp this is the cycle of its
-N-th sample set, so ``hop_evt_valid`` and ``hop_evt_complete`` are derived
+The timeline resolves the hop's last slot in T_end. For a complete last
+chirp this is the cycle of its N-th sample set, so the hop end is derived
 from ``adc_valid``, ``adc_ramp_start`` and ``adc_tx_index`` through a few
-gates after registered state. ``hop_evt_complete`` is high when any slow-time
-sample of the hop is complete. The timeline keeps a flag of the samples
-resolved so far in the hop and ORs in those resolved in the hop-end cycle.
+gates after registered state. The unit registers the hop end, its hop
+number, its per-hop set and the complete-sample flag, and drives them on
+``hop_end_*`` and on ``hop_evt_*`` in T_end + 1. No logic of another unit
+then lies between the ADC ports, or ``run_start``, and a register behind a
+hop event. The complete-sample flag is
+high when any slow-time sample of the hop is complete. The timeline keeps a
+flag of the samples resolved so far in the hop and ORs in those resolved in
+the hop-end cycle.
 
 Errors 0 to 7 pulse one cycle after their event, and CLIP two cycles after
 the chirp's last sample set.

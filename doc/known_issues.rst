@@ -15,6 +15,19 @@ other kind is not excused.
    * - Item
      - Kind
      - Reason
+   * - Crossing paths on ``run_start``
+     - Missed target
+     - With the nine units kept as instances, every crossing path should
+       have 150 ps of positive slack at 1,666 ps. After the hop events were
+       registered, the worst crossing path is -406 ps in the small build
+       (``s_apb_penable`` through ``run_start`` to the hop-event set register
+       of ``brk_ingest``) and -167 ps in the large build (the CFAR of
+       ``brk_track`` through ``busy``, ``pipeline_busy`` and ``run_start`` to
+       the same register). Paths from ``run_start`` to the slot entries of
+       ``brk_track`` are at -218 ps in the small build. The driver of
+       ``run_start`` carries 151 loads without a buffer in that netlist.
+       Copies of ``run_start`` per unit, or a busy flag of each unit from one
+       register, are not yet built, and no layout has timed these paths.
    * - Channel-vector reads in a write cycle
      - Weakness
      - The channel vectors are kept in one-port RAM, and a write takes the

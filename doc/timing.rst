@@ -238,6 +238,58 @@ small build and, in parentheses, of the large build.
      - 652 (2,608)
      - Under 4,096 bits
 
+Paths across unit boundaries
+----------------------------
+
+Each unit is laid out apart, with 400 ps of input and output delay on its
+ports. That budget does not hold for a path that runs through logic in two or
+three units in one cycle, so such paths are timed on a synthesis that keeps
+the nine units as instances, with no optimization across their ports. Run
+``make synth-unit UNIT=brk_rsp BUILD=small`` (or ``large``) with
+``SYNTH_KEEP`` set to the nine unit names, and time the netlist again with
+the same libraries and constraints. A path is counted as crossing when its
+cells lie in more than one unit.
+
+The hop events leave ``brk_ingest`` from registers, one cycle after the hop
+end or the start. A hop end comes from the ADC ports through the timeline,
+and a start from the busy flags of every unit through ``brk_regs``, so
+before this change both reached the registers of ``brk_track``,
+``brk_feat``, ``brk_stft`` and ``brk_event`` in the same cycle. The tracker
+now takes ``run_start`` itself and the registered hop end on ``hop_end_*``,
+and in the event cycle it takes its phase as already past Idle, so
+``cv_hold``, ``busy`` and the swap handshake keep their cycles. The event
+unit no longer registers the event itself. The feature and STFT units
+capture their per-hop fields one cycle later, long before a column uses
+them. No cycle changes at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Worst crossing path before
+     - Worst crossing path after
+   * - Small
+     - -324 ps, ``brk_track`` phase through ``busy``, ``pipeline_busy``,
+       ``run_start`` and the hop event back to the ``brk_track`` phase
+     - -406 ps, ``s_apb_penable`` through ``run_start`` to the hop-event
+       set register of ``brk_ingest``
+   * - Large
+     - -261 ps, ``s_apb_penable`` through ``run_start`` and the hop event to
+       the ``cfg_reg`` of ``brk_track``
+     - -167 ps, the CFAR of ``brk_track`` through ``busy``,
+       ``pipeline_busy`` and ``run_start`` to the hop-event set register of
+       ``brk_ingest``
+
+No crossing path ends in ``brk_feat``, ``brk_stft`` or ``brk_event`` among
+the 6,000 worst endpoints of either netlist after the change, and none ends
+in ``brk_track`` in the large build. The target of 150 ps of positive slack
+on every crossing path is not met (``doc/known_issues.rst``). What remains is
+``run_start`` itself. Its driver in ``brk_regs`` carries 151 loads without a
+buffer in the small netlist, because that synthesis places no cell between
+the kept units. The timeline paths of ``brk_ingest`` from ``run_start``,
+whose logic this change leaves as it was, came out at -33 ps in one small
+synthesis and at -393 ps in the next, with that buffering.
+
 Pipelined paths
 ---------------
 
@@ -276,8 +328,10 @@ top-level tests compare them bit-exact with the model.
    * - ``brk_feat_moments``
      - Both moment products are formed from two halves of Q(v)
      - Feature sets one cycle later
-   * - ``brk_event``
-     - The hop-end event is registered, and the deadline loads one less
+   * - ``brk_ingest``, ``brk_track``, ``brk_event``
+     - The hop-end event is registered where it leaves ``brk_ingest``.
+       ``brk_track`` takes its phase from the event in the event cycle, and
+       ``brk_event`` loads its deadline one less
      - None at the ports
    * - ``brk_ingest_acq``
      - The first-sample select comes after the lane-sum adder

@@ -13,8 +13,18 @@ Hop sequence
 
 The hop-end event of hop h closes the hop. The unit captures the hop's set,
 and the tracker runs for the hop when ``TRACK_EN`` is set and
-``hop_evt_complete`` tells that the hop has at least one complete slow-time
-sample, whether or not its last sample is a gap. The work then proceeds as
+``hop_end_complete`` tells that the hop has at least one complete slow-time
+sample, whether or not its last sample is a gap.
+
+The event arrives on ``hop_end_*`` in T_end + 1, registered in the ingest
+unit. In that cycle the unit takes its phase as already past Idle, and it
+drives ``cv_hold``, ``cv_hold_hop``, ``busy`` and the swap handshake from
+that phase, so each of them keeps the cycle it would have with the event in
+T_end. The run start comes straight from ``run_start`` with the active set
+on ``start_cfg``, because the rebuilt table must be readable in
+``SLOT_STATE`` from the cycle after the start. The hop's set reaches
+``cfg_reg`` one cycle late, which only a swap in the event cycle could see,
+so the checker asserts that no swap is acknowledged in that cycle. The work then proceeds as
 follows.
 
 .. list-table::
