@@ -31,11 +31,11 @@ pnr_final   = $(PNR_ROOT)/$(call pnr_folder,$(1))/results/asap7/$(subst -,_,$(ca
 pnr_pieces = $(if $(PNR_SPLIT_$(1)),$(1)_rest $(foreach part,$(PNR_SPLIT_$(1)),\
                $(if $(PNR_SPLIT_$(part)),$(part)_rest $(PNR_SPLIT_$(part)),$(part))),$(1))
 
-# Layout folders of every unit, BUILD-UNIT or BUILD-UNIT-PIECE
+# Layout folders of every unit, BUILD-UNIT or BUILD-UNIT-PIECE, and the joined timing of each build
 pnr_layouts = $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(if $(PNR_SPLIT_$(unit)),\
-                $(foreach piece,$(call pnr_pieces,$(unit)),$(build)-$(unit)-$(piece)),$(build)-$(unit))))
+                $(foreach piece,$(call pnr_pieces,$(unit)),$(build)-$(unit)-$(piece)),$(build)-$(unit))) join-$(build))
 
-.PHONY: pnr pnr-unit pnr-piece pnr-report
+.PHONY: pnr pnr-unit pnr-piece pnr-join pnr-report
 
 # Every unit of both builds, two units at a time, then the table
 pnr:
@@ -44,6 +44,9 @@ pnr:
 	  xargs -P $(PNR_JOBS) -L 1 sh -c 'mkdir -p $(PNR_ROOT); \
 	    $(MAKE) --no-print-directory pnr-unit BUILD=$$0 UNIT=$$1 > $(PNR_ROOT)/$$0-$$1.log 2>&1; \
 	    echo "   $$0 $$1 finished with exit $$?, log $(PNR_ROOT)/$$0-$$1.log"'
+	@for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-join BUILD=$$build > $(PNR_ROOT)/join-$$build.log 2>&1; \
+	  echo "   joined timing of $$build finished with exit $$?, log $(PNR_ROOT)/join-$$build.log"; done
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-unit:
@@ -88,6 +91,34 @@ pnr-piece:
 	  finish > $(PNR_WORK)/logs/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_WORK)/logs/flow.log; exit 1; }
 	@cat $(PNR_WORK)/reports/asap7/$(subst -,_,$(LAYOUT))/base/6_checks.rpt
+
+# Joined timing: the routed units under a synthesis of the top that keeps them
+PNR_JOIN       = $(PNR_ROOT)/join-$(BUILD)
+PNR_JOIN_SYNTH = $(abspath $(BUILD_DIR))/synth/$(BUILD)-join
+pnr_comma      = ,
+pnr_empty      =
+pnr_join_units = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(PNR_SPLIT_$(unit)),:$(subst $(pnr_empty) $(pnr_empty),$(pnr_comma),$(strip $(call pnr_pieces,$(unit))))))
+
+pnr-join:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(BUILD)" || { echo "give BUILD"; exit 1; }
+	@for tool in $(SYNTH) $(PNR_EXE); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@echo "== pnr join $(BUILD): synthesis of brk_rsp keeping $(PNR_UNITS)"
+	@mkdir -p $(PNR_JOIN_SYNTH)
+	SYNTH_KEEP="$(strip $(PNR_UNITS))" SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  $(SYNTH) tools/synth.tcl rtl/brk_$(BUILD).f $(PNR_JOIN_SYNTH) $(SYNTH_THREADS) brk_rsp \
+	  > $(PNR_JOIN_SYNTH)/synth.log 2>&1 || { tail -n 40 $(PNR_JOIN_SYNTH)/synth.log; exit 1; }
+	@echo "== pnr join $(BUILD): routed units under the top"
+	rm -rf $(PNR_JOIN)
+	python3 pnr/join_units.py $(PNR_JOIN_SYNTH)/brk_rsp.v $(PNR_ROOT) $(abspath $(BUILD_DIR))/synth $(BUILD) $(PNR_JOIN) \
+	  $(pnr_join_units)
+	@echo "== pnr join $(BUILD): timing at both corners"
+	JOIN_DIR=$(PNR_JOIN) JOIN_SDC=$(PNR_SDC) JOIN_WC_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  JOIN_BC_LIBS="$(subst _SS_,_FF_,$(SYNTH_CELL_LIBS)) $(SYNTH_MACRO_LIBS)" \
+	  $(PNR_EXE) -exit pnr/join_timing.tcl > $(PNR_JOIN)/timing.log 2>&1 \
+	  || { tail -n 30 $(PNR_JOIN)/timing.log; exit 1; }
+	@grep "^join:" $(PNR_JOIN)/timing.log
 
 pnr-report:
 	python3 pnr/layout_table.py $(PNR_ROOT) $(pnr_layouts)
