@@ -82,13 +82,19 @@ foreach corner {WC BC} {
 }
 close $handle
 
-# List the worst crossing paths and give the worst in full
+# List the worst endpoints of all paths and of crossing paths, each worst path in full
+set paths_file $join_dir/join_paths.rpt
 foreach corner {WC BC} {
   foreach min_max {max min} {
-    report_checks -through $top_nets -path_delay $min_max -corner $corner \
-      -group_path_count 20 -endpoint_path_count 1 -format end >> $join_dir/join_paths.rpt
-    report_checks -through $top_nets -path_delay $min_max -corner $corner \
-      -fields {capacitance slew fanout net} -digits 1 >> $join_dir/join_paths.rpt
+    foreach {group through} [list all {} crossing [list -through $top_nets]] {
+      set handle [open $paths_file a]
+      puts $handle "\n==== $group paths, $corner, [expr {$min_max eq "max" ? "setup" : "hold"}]"
+      close $handle
+      report_checks {*}$through -path_delay $min_max -corner $corner \
+        -group_path_count 20 -endpoint_path_count 1 -format end >> $paths_file
+      report_checks {*}$through -path_delay $min_max -corner $corner \
+        -fields {capacitance slew fanout net} -digits 1 >> $paths_file
+    }
   }
 }
 puts "join: wrote $report"
