@@ -80,6 +80,15 @@ foreach corner {WC BC} {
     puts "join: $corner $kind worst $slack, crossing [get_property [lindex $paths 0] slack]"
   }
 }
+
+# Time setup once more with the pins alone, to show what the wire estimate costs
+set_load -max 0 [concat $top_nets $cut_nets]
+foreach corner {WC BC} {
+  set slack [worst_slack -max -corner $corner]
+  puts $handle [format "no_wire %s setup %.1f" $corner $slack]
+  puts "join: $corner setup without the wire estimate $slack"
+}
+set_load -max $wire_load [concat $top_nets $cut_nets]
 close $handle
 
 # List the worst endpoints of all paths and of crossing paths, each worst path in full

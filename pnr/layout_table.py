@@ -67,7 +67,8 @@ def read_equivalence(root, name):
 
 
 JOIN_KEYS = [("slack", corner, kind) for corner, kind in SLACK_KEYS] + \
-            [("crossing", corner, kind) for corner, kind in SLACK_KEYS] + [("top_nets",), ("piece_nets",), ("glue_nets",), ("wire_load",)]
+            [("crossing", corner, kind) for corner, kind in SLACK_KEYS] + \
+            [("no_wire", corner, "setup") for corner in ("WC", "BC")] + [("top_nets",), ("piece_nets",), ("glue_nets",), ("wire_load",)]
 
 
 def read_join(folder, layouts, root):
@@ -78,7 +79,7 @@ def read_join(folder, layouts, root):
     values = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
-        if len(words) == 4 and words[0] in ("slack", "crossing"):
+        if len(words) == 4 and words[0] in ("slack", "crossing", "no_wire"):
             key = tuple(words[:3])
         elif len(words) == 2 and words[0] in ("top_nets", "piece_nets", "glue_nets", "wire_load"):
             key = (words[0],)
@@ -179,6 +180,8 @@ def main():
                                 f"{values[('wire_load',)]:.1f}"])
             if min(slacks) < 0:
                 failures.append(f"{name}: negative slack on {label} paths")
+        join_rows.append([name, "no wire", f"{values[('no_wire', 'WC', 'setup')]:+.1f}", "-",
+                          f"{values[('no_wire', 'BC', 'setup')]:+.1f}", "-", "-", "-", "-"])
     if joins:
         print()
         print_table(join_header, join_rows)
