@@ -99,16 +99,21 @@ pnr_comma      = ,
 pnr_empty      =
 pnr_join_units = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(PNR_SPLIT_$(unit)),:$(subst $(pnr_empty) $(pnr_empty),$(pnr_comma),$(strip $(call pnr_pieces,$(unit))))))
 
-pnr-join:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+PNR_JOIN_SOURCES = $(wildcard rtl/*.v rtl/*.vh rtl/*.f) tools/synth.tcl syn/constraints.sdc
+
+# Synthesis of the top with the units kept, again only when its sources change
+$(PNR_JOIN_SYNTH)/brk_rsp.v: $(PNR_JOIN_SOURCES)
 	@test -n "$(BUILD)" || { echo "give BUILD"; exit 1; }
-	@for tool in $(SYNTH) $(PNR_EXE); do \
-	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	@echo "== pnr join $(BUILD): synthesis of brk_rsp keeping $(PNR_UNITS)"
 	@mkdir -p $(PNR_JOIN_SYNTH)
 	SYNTH_KEEP="$(strip $(PNR_UNITS))" SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
 	  $(SYNTH) tools/synth.tcl rtl/brk_$(BUILD).f $(PNR_JOIN_SYNTH) $(SYNTH_THREADS) brk_rsp \
 	  > $(PNR_JOIN_SYNTH)/synth.log 2>&1 || { tail -n 40 $(PNR_JOIN_SYNTH)/synth.log; exit 1; }
+
+pnr-join: $(PNR_JOIN_SYNTH)/brk_rsp.v
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(BUILD)" || { echo "give BUILD"; exit 1; }
+	@command -v $(PNR_EXE) > /dev/null || { echo "missing tool: $(PNR_EXE)"; exit 1; }
 	@echo "== pnr join $(BUILD): routed units under the top"
 	rm -rf $(PNR_JOIN)
 	python3 pnr/join_units.py $(PNR_JOIN_SYNTH)/brk_rsp.v $(PNR_ROOT) $(abspath $(BUILD_DIR))/synth $(BUILD) $(PNR_JOIN) \
