@@ -591,3 +591,37 @@ fixed at its cause, and the test that found it now passes.
        owner check still made the assertion fire in the same test, at hop 2
        sample 12.
      - ``test-top-large-cv-overrun-cut``
+
+Findings of layout sign-off
+---------------------------
+
+The unit-by-unit layout was checked against the requirement that the block
+meets setup and hold at both corners, not only each unit. ``make pnr-join`` is
+not part of ``make test``, and the row below gives the figures of its run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 30 20
+
+   * - No.
+     - Failing case
+     - Resolution
+     - Run
+   * - L-1
+     - Every unit layout is timed against 400 ps port budgets, so a path that
+       crosses units through logic on both sides was covered only by those
+       budgets. The start of a run passes from the APB ports and from
+       ``pipeline_busy`` through ``brk_regs`` and ``brk_ingest`` into
+       ``brk_track``, ``brk_feat`` and the other units that load a start
+       state. The budgets let three units take 1,226, 826 and 1,226 ps of a
+       path that has 1,626 ps, and only the synthesis of the flattened
+       design timed it.
+     - The routed units of a build are now timed together under the top at
+       both corners, and ``make pnr-report`` fails on their negative slack.
+       On the RTL of commit ``d68c101`` the small build misses setup at the
+       slow corner by 1,417.9 ps, and by 869.1 ps with no wire between the
+       layouts. The worst path runs from the busy term of
+       ``brk_track_angle`` through ``pipeline_busy``, ``run_start`` and the
+       hop event of ``brk_ingest`` back into the start state of
+       ``brk_track``. The RTL is not yet changed (``doc/known_issues.rst``).
+     - ``make pnr-join BUILD=small``, ``make pnr-report``

@@ -172,6 +172,30 @@ other kind is not excused.
        alarmed. The lie-on-bed false alarms of the scenario sets may
        therefore come from the plant as much as from the rules. A lie that
        pivots about the pelvis is not modelled.
+   * - Joined timing of the small build
+     - Missed target
+     - ``make pnr-join BUILD=small`` on the routed units of commit
+       ``d68c101`` gives -1,417.9 ps of setup slack at the slow corner
+       (-869.1 ps with no wire between units), +183.6 ps at the fast corner,
+       and hold slack of +39.8 ps and +21.3 ps. The worst paths run from a
+       unit's busy term through the OR of ``pipeline_busy`` in the top,
+       ``run_start`` in ``brk_regs`` and the hop event of ``brk_ingest``
+       into the start state of ``brk_track`` and ``brk_feat``, across up to
+       five layouts. Every unit adds port buffers and the hold buffers that
+       its 20 ps hold budgets call for at its inputs. The cut belongs in the
+       RTL, for example a registered hop event out of ``brk_ingest`` and a
+       busy flag straight from a register in every unit. The large build has
+       not been joined.
+   * - Wires between the unit layouts
+     - Weakness
+     - Each build is laid out unit by unit and the top is not laid out.
+       ``make pnr-join`` times the joined block with every net between
+       layouts taken as 34.7 fF for setup (a 200 um wire), without the wire's
+       resistance or the buffers a layout of the top would add, and with the
+       top's clock net ideal (``doc/layout.rst``, Joined timing). A route
+       between units that is longer, or left without buffers, is slower than
+       this, and a clock tree of the top can move the units' clocks apart.
+       The joined figures hold only for a top layout within those bounds.
    * - Time of ``.ci/run`` on two cores
      - Weakness
      - A complete ``.ci/run`` took 23.5 minutes on 8 cores, within the half

@@ -6,8 +6,9 @@ unit. Every unit is synthesized on its own (``make synth-unit``) and placed
 and routed on ASAP7 under the stock OpenROAD-flow-scripts from the one
 configuration ``pnr/config.mk`` and the one set of constraints
 ``syn/constraints.sdc`` that synthesis uses. The routed netlist of every unit
-is then proved equal to the unit's RTL. ``tools/README.rst`` names the tools
-behind each step.
+is then proved equal to the unit's RTL, and the routed units of a build are
+timed together under the top (Joined timing below). ``tools/README.rst``
+names the tools behind each step.
 
 A unit that is itself past 40,000 cells is laid out in pieces along its own
 submodules, as ``pnr/pieces.mk`` lists:
@@ -48,8 +49,11 @@ Running it
 ----------
 
 Run ``make pnr``. It lays out every unit of both builds, two units at a time,
-and ends with the table of ``make pnr-report``. One unit is laid out with
-``make pnr-unit UNIT=brk_feat BUILD=small``. ``make pnr`` is not part of
+times the routed units of each build together with ``make pnr-join``, and
+ends with the tables of ``make pnr-report``. One unit is laid out with
+``make pnr-unit UNIT=brk_feat BUILD=small``, and the joined timing of one
+build is run with ``make pnr-join BUILD=small`` once every unit of that build
+has been laid out. ``make pnr`` is not part of
 ``.ci/run``. You need ``FLOW_HOME`` set to the OpenROAD-flow-scripts
 installation that holds the ASAP7 platform.
 
@@ -80,10 +84,12 @@ and ``results`` below it. ``build/pnr/<build>-<unit>.log`` holds the output of
 equivalence run.
 
 ``make pnr-report`` runs ``pnr/layout_table.py``, which reads each layout's
-checks and the router's log and prints one row per layout. It fails when a
-report, a line of it or a figure is missing or does not parse, and when a
-layout has negative slack, a router violation, an unrouted net or an
-equivalence run that did not end in a proof.
+checks and the router's log and prints one row per layout, then the joined
+timing of each build. It fails when a report, a line of it or a figure is
+missing or does not parse, and when a layout has negative slack, a router
+violation, an unrouted net or an equivalence run that did not end in a proof.
+It also fails when the joined timing of a build is missing, leaves out a
+layout of the build, is older than one of them or has negative slack.
 
 
 Floorplan and settings
@@ -181,6 +187,74 @@ check of ``brk_stft`` paired its register files by guess, and both ended
 without an answer.
 
 
+Joined timing
+-------------
+
+Each layout is timed against the port budgets of the constraints, so a path
+that crosses a unit boundary through logic on both sides is only covered by
+those budgets. The run start is such a path. The APB select and enable reach
+``run_start`` through the write decode of ``brk_regs``, ``brk_ingest`` passes
+it on as ``hop_evt_valid`` and selects ``hop_evt_cfg`` with it, and
+``brk_track`` loads its start state from both. ``pipeline_busy``, the OR of
+the units' busy flags in ``brk_rsp``, feeds the same start. The budgets let
+the three units take 1,226, 826 and 1,226 ps of a path that has 1,626 ps, so
+every unit can meet timing while the joined block fails.
+
+``make pnr-join BUILD=small`` times every path of the block on the routed
+units. It synthesizes ``brk_rsp`` with the nine units kept as instances and
+keeps only the top module of that netlist, which holds the glue of the top
+(the OR of ``pipeline_busy``). ``pnr/join_units.py`` puts the routed netlist
+of each unit under it, joining a unit that was laid out in pieces as for the
+equivalence check, and places the extracted parasitics of every layout at its
+instance. ``pnr/join_timing.tcl`` then links the block at the slow and the
+fast corner, reads those parasitics and the constraints, and times every path
+with the clock trees of the units propagated. The clock, its uncertainty and
+the port budgets now apply at the ports of ``brk_rsp`` alone. The step fails
+when a unit, a piece, a routed netlist or a parasitics file is missing.
+
+The wires between units, and those between the rest of a unit and its pieces,
+are not laid out. They are taken as follows:
+
+* Every net that reaches a unit or a piece carries 34.7 fF for setup, a wire
+  of 200 um at the platform's estimate for signal wires (0.1733 fF/um). That
+  is about half a side of the joined large build, and more than the side of
+  every unit layout but the large ``brk_clutter`` (225 um).
+* The resistance of these wires, and the buffers that a layout of the top
+  would put on them, are not modeled.
+* For hold these nets carry their pins alone, which gives the shortest
+  delays.
+* The nets between two cells of the top's glue carry no wire, and the glue
+  cells are timed as synthesized.
+* The clock reaches the ``clk`` pin of every unit with no delay, so each
+  unit's clock tree keeps its own latency and no tree balances the units.
+
+The synthesis of the top is run again only when the RTL, the synthesis
+script or the constraints change. ``build/pnr/join-<build>/join.rpt`` holds
+the figures, ``join_paths.rpt`` the 20 worst endpoints of all paths and of the
+crossing paths for each corner and check, each with its worst path in full,
+and ``timing.log`` the log. A crossing path is one through a top-level net
+that reaches a unit. ``make pnr-report`` prints the worst slack of all paths
+and of the crossing paths, and the setup slack once more with the pins alone
+on the nets between layouts, which shows what the wire estimate costs. Only
+the first two rows decide whether the check passes.
+
+The layout figures cover these paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figures
+     - Paths covered
+     - Paths not covered
+   * - Rows of each layout (``make pnr-unit``)
+     - Every path inside the layout, with 400 ps budgets at its ports
+     - Paths across a unit or piece boundary, beyond the budgets
+   * - Joined rows (``make pnr-join``)
+     - Every path of ``brk_rsp``, on the extracted parasitics of every layout
+     - The wires between layouts, which are estimated as above, and the
+       placement of the top's glue
+
+
 Results
 -------
 
@@ -192,15 +266,12 @@ Small build
 ~~~~~~~~~~~
 
 The small build was laid out with ``make pnr-unit UNIT=<unit> BUILD=small
-PNR_CORES=2`` on the shared eight-core machine, on the RTL of commit
-``d4d0f8e``. Units laid out on an earlier commit are listed below only where
-synthesis of ``d4d0f8e`` gives the same netlist of each piece, byte for byte. A layout took 3 to 9 minutes.
-``brk_clutter`` was laid out later, on the RTL of commit ``523fc96``, in 15
-minutes with synthesis and the equivalence check. ``brk_track`` is laid
-out in three pieces, because its angle piece has 38,684 cells after synthesis
-and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
-2,780). Most of the cells that layout adds are hold buffers (29,508 of the
-70,313 cells of ``brk_track_angle``).
+PNR_CORES=2 SYNTH_THREADS=2`` on the shared eight-core machine, two units at
+a time, on the RTL of commit ``d68c101``. A unit took 7 to 50 minutes with
+synthesis and the equivalence check. ``brk_track`` is laid out in three
+pieces, because its angle piece stays under 40,000 cells after synthesis and
+needs no split of its own. Most of the cells that layout adds are hold
+buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
 
 .. list-table::
    :header-rows: 1
@@ -266,41 +337,41 @@ and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
      - 0
      - proved
    * - ``brk_track: brk_track_rest``
-     - 5,372
+     - 5,481
      - 0
-     - 576
-     - 66.0
-     - +126.2
-     - +57.5
-     - +653.3
+     - 590
+     - 66.1
+     - +79.2
+     - +58.2
+     - +643.5
      - +29.6
      - 0
      - 0
-     - proved
+     - missing
    * - ``brk_track: brk_track_angle``
-     - 70,313
+     - 69,220
      - 0
-     - 8,869
-     - 65.7
-     - +43.4
+     - 8,749
+     - 64.8
+     - +21.7
      - +86.7
-     - +672.1
-     - +24.2
+     - +662.6
+     - +21.2
      - 0
      - 0
-     - proved
+     - missing
    * - ``brk_track: brk_track_cfar``
-     - 41,629
+     - 42,737
      - 0
-     - 5,407
-     - 59.8
-     - +93.2
-     - +101.3
-     - +714.0
-     - +26.1
+     - 5,495
+     - 60.8
+     - +67.3
+     - +94.7
+     - +699.0
+     - +24.4
      - 0
      - 0
-     - proved
+     - missing
    * - ``brk_bf``
      - 19,401
      - 2
@@ -350,29 +421,72 @@ and needs no split of its own (``brk_track_cfar`` has 26,717 and the rest
      - 0
      - proved
    * - ``brk_event``
-     - 12,515
+     - 12,513
      - 1
-     - 1,817
-     - 67.3
-     - +532.8
-     - +104.4
-     - +690.6
-     - +25.3
+     - 1,818
+     - 67.5
+     - +552.1
+     - +75.1
+     - +784.4
+     - +22.9
      - 0
      - 0
      - proved
    * - ``brk_regs``
-     - 6,650
+     - 6,527
      - 0
-     - 760
-     - 59.6
-     - +541.0
-     - +106.6
-     - +693.1
-     - +28.4
+     - 748
+     - 61.1
+     - +466.4
+     - +101.3
+     - +656.6
+     - +29.0
      - 0
      - 0
      - proved
+
+
+Joined timing
+~~~~~~~~~~~~~
+
+The routed units of the small build in the table above were timed together
+with ``make pnr-join BUILD=small``, which took 81 seconds with the synthesis
+of the top already in place. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - All
+     - -1,417.9
+     - +39.8
+     - +183.6
+     - +21.3
+   * - Crossing a unit boundary
+     - -1,417.9
+     - +74.7
+     - +183.6
+     - +36.4
+   * - All, pins alone on the nets between layouts
+     - -869.1
+     -
+     - +318.0
+     -
+
+The joined block misses setup at the slow corner. The worst path starts at a
+busy register of ``brk_track_angle``, passes the OR of the busy flags in
+``brk_track`` and ``pipeline_busy`` in the top, the start decode of
+``brk_regs``, ``run_start`` into ``brk_ingest`` and its hop event, and ends in
+the start state of ``brk_track`` (``g_slot[1].range_reg``). It crosses five
+layout boundaries, and six hold buffers at the input of ``brk_ingest`` and
+four at the input of ``brk_track`` lie on it. The capture clock of the
+``brk_track`` rest arrives 96 ps before the launch clock of
+``brk_track_angle``. The next paths end in the band and floor registers of
+``brk_feat`` through the same start. The large build has not been joined.
 
 Large build
 ~~~~~~~~~~~

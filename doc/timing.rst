@@ -128,6 +128,17 @@ tags that hold the same values, because synthesis would otherwise join them
 and load the tag registers with the macro pins. Neither change moves a cycle
 at the ports.
 
+Paths across units
+------------------
+
+Synthesis of a build optimizes the flattened design across the ports of its
+units, while each unit is laid out on its own netlist against 400 ps port
+budgets. The figures above therefore do not hold for the paths that cross a
+unit boundary in the layout, above all the run start from the APB ports and
+from ``pipeline_busy`` through ``brk_regs`` and ``brk_ingest`` into
+``brk_track``. Those paths are timed on the routed units by ``make pnr-join``
+(``doc/layout.rst``, Joined timing).
+
 Registers by unit
 -----------------
 
