@@ -347,7 +347,7 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - +29.6
      - 0
      - 0
-     - missing
+     - proved
    * - ``brk_track: brk_track_angle``
      - 69,220
      - 0
@@ -359,7 +359,7 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - +21.2
      - 0
      - 0
-     - missing
+     - proved
    * - ``brk_track: brk_track_cfar``
      - 42,737
      - 0
@@ -371,7 +371,7 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - +24.4
      - 0
      - 0
-     - missing
+     - proved
    * - ``brk_bf``
      - 19,401
      - 2
@@ -444,7 +444,6 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - 0
      - 0
      - proved
-
 
 Joined timing
 ~~~~~~~~~~~~~

@@ -61,7 +61,7 @@ earlier commit.
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values, RTL of commit d4d0f8e | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Layout of `brk_clutter`: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners, routed netlist proved equal to the RTL | passes, WC setup +207.1 ps, BC hold +22.5 ps | passes, WC setup +346.7 ps, BC hold +15.4 ps | every unit | `make pnr-unit UNIT=brk_clutter`, `make pnr-report` |
-| Layouts of the other eight units, same checks, RTL of commits 574cc6d and d4d0f8e | 8 of 8 pass (12 layouts), worst WC setup +34.9 ps, BC hold +21.0 ps | 8 of 8 pass (13 layouts), worst WC setup +14.1 ps, BC hold +20.4 ps | every unit | `make pnr`, `make pnr-report` |
+| Layouts of the other eight units, same checks, RTL of commit d68c101 (small) and of commits 574cc6d and d4d0f8e (large) | 8 of 8 pass (12 layouts), worst WC setup +21.7 ps, BC hold +21.0 ps | 8 of 8 pass (13 layouts), worst WC setup +14.1 ps, BC hold +20.4 ps | every unit | `make pnr`, `make pnr-report` |
 | Joined timing of the routed units, every path of the block with the wires between units estimated (`doc/layout.rst`, Joined timing), RTL of commit d68c101 | fails: WC setup -1,417.9 ps (-869.1 ps with no wire between units), WC hold +39.8 ps, BC setup +183.6 ps, BC hold +21.3 ps | not run | no negative slack | `make pnr-join BUILD=small`, `make pnr-report` |
 | RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.8% | 90% | `make check` (or `make coverage`) |
 | Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
@@ -85,13 +85,13 @@ figures of each layout cover the paths inside it, timed against port budgets,
 and the joined timing covers every path of the block on the routed units,
 those across units included. Since
 those layouts, `brk_track` gained the shadow limit, `brk_regs` the run-start
-and status changes and `brk_event` a drop count, so their layouts are of the
-earlier RTL.
+and status changes and `brk_event` a drop count, so their large-build
+layouts are of the earlier RTL.
 
 This is not yet release 1.0. `doc/known_issues.rst` lists the missed
 false-alarm target, the failing crossing case with drawn breathing and every
-other open item, and the layouts and gate-level runs of all units have not
-been repeated on one commit.
+other open item, and the large build's layouts and the gate-level runs have
+not been repeated on one commit.
 
 ## Documents
 
