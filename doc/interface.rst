@@ -400,11 +400,12 @@ Field limits
 
 A value written outside a field's stated range is stored as the nearest legal
 value, and a read returns the stored value. This applies to REANCHOR, CLUTTER,
-MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, GUARD, TRAIN, PEAK, SPAN and ANGLE (ANGLE is clamped
-to -C/2 to C/2-1). RAMP_TOL must be below RAMP_SPACING / 2 minus N times the
-sample interval, and RAMP_SPACING must be at least the minimum spacing given
-under Timing. Outside these limits the block keeps running and keeps its
-outputs well formed, but data may be lost and the LATE bit may be set.
+MAX_DET, BIRTH, DEATH, DEFAULT_SPAN, GUARD, TRAIN, PEAK, SPAN and ANGLE (ANGLE
+is clamped to -C/2 to C/2-1). RAMP_TOL must be below RAMP_SPACING / 2 minus N
+times the sample interval, and the interval between consecutive strobes must
+be at least the minimum spacing given under Timing. Outside these limits the
+block keeps running and keeps its outputs well formed, but data may be lost
+and the LATE bit may be set.
 
 Shadow and active sets
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -919,14 +920,6 @@ stays on the floor can follow the slot's energy and position over time.
 
 A slot in CANDIDATE, STILL_CHECK or ALARM is held (see Tracker).
 
-The return to MONITOR is made at the track-table swap. When the swap in cycle
-b gives a slot a new generation or leaves it not live, the slot's event state
-becomes MONITOR with its candidate timer and stillness count at zero at the end
-of cycle b, and its HELD and ``ALARM_SLOTS`` bits clear at the same time. The
-swap of hop h is in cycle F(h - 1) + 4 or later (see Below the minimum
-spacing), after every decision of hop h - 1, so the slot's next decision
-starts from MONITOR and the records do not depend on the clearing.
-
 The fields of ``SLOT_STATE`` and ``ALARM_SLOTS`` change at the end of the
 cycles below, where b is the cycle of the swap (the cycle in which the
 beamformer starts the hop's first slow-time sample) and f is the cycle in which
@@ -945,13 +938,13 @@ phase is in b + 1 or f + 3 returns the new value.
        set, and b when the swap gives the slot a new generation or leaves it
        not live
 
-The tracker reads the held flags only in its association step for hop h,
-which waits for hop h's decisions and ends before the swap of hop h + 1.
-Every decision of hop h comes after the swap of hop h, and a slot that this
-swap renewed or left not live starts its decision from MONITOR. The tracker
-therefore sees the held flags as they stand after hop h's decisions, and the
-clearing at the swap does not change them for any hop whose decisions are
-made.
+A slot that a swap renews or leaves not live returns to MONITOR at that swap,
+so from then on ``SLOT_STATE`` reads MONITOR with HELD 0 and the slot's
+``ALARM_SLOTS`` bit is clear. The swap of hop h is in cycle F(h - 1) + 4 or
+later (see Below the minimum spacing), after every decision and the tracker's
+association step of hop h - 1 and before every decision of hop h. Neither the
+records nor the held flags that the tracker reads therefore depend on this
+clearing.
 
 
 Track table
@@ -1004,8 +997,9 @@ set again, therefore starts free, and only a birth makes it live.
   does not mask the first. Bins below MIN_RANGE are never detected, but
   their power still counts as training cells and as neighbours.
 * Peaks. A detected bin is a peak when P(r) > P(r - k) and
-  P(r) >= P(r + k) for every k from 1 to PEAK, with a missing bin taken as
-  0. The MAX_DET largest peaks are kept, the lower bin first on equal power.
+  P(r) >= P(r + k) for every k from 1 to PEAK, with a missing bin taken
+  as 0. The MAX_DET largest peaks are kept, in order of decreasing power and
+  the lower bin first on equal power.
 * Angles. For each kept peak at bin r the channel vector y(n, r) is read as
   it stands at the hop end, where the group of each TX holds the hop's latest
   complete chirp of that TX (gaps write nothing), and
@@ -1327,14 +1321,15 @@ is presented.
 Timing
 ------
 
-All latencies are in cycles of ``clk`` and hold at any sample interval and at
-any ramp spacing at or above the minimum spacing. The minimum spacing is a
-minimum of the interval between consecutive strobes, which can be up to
-``RAMP_TOL`` shorter than ``RAMP_SPACING``. ``RAMP_SPACING`` must therefore be
+All latencies are in cycles of ``clk``. They hold at any sample interval
+while the run is at or above the minimum spacing, that is, while every
+interval between consecutive strobes is at least the minimum spacing given
+below. Such an interval can be
+up to ``RAMP_TOL`` shorter than ``RAMP_SPACING``, so ``RAMP_SPACING`` must be
 at least the minimum spacing plus ``RAMP_TOL`` for the latencies to be exact.
-With ``RAMP_SPACING`` at the large build's minimum and strobes up to
-``RAMP_TOL`` early, for example, a chirp can wait up to ``RAMP_TOL`` cycles for
-its channel-vector group, and its chirp latency grows by that wait.
+With ``RAMP_SPACING`` at the large build's minimum, for example, a chirp whose
+strobe comes early can wait up to ``RAMP_TOL`` cycles for its channel-vector
+group, and its chirp latency grows by that wait.
 
 .. list-table::
    :header-rows: 1
@@ -1542,8 +1537,8 @@ Requests that meet
 * A sample set, a window close and a strobe in one cycle: the sample set is
   handled first, then the window close, then the strobe. An N-th sample set
   in the close cycle therefore completes the chirp.
-* Two peaks of equal power: the kept peaks, and so the detections, are in
-  order of power, the lower bin first on equal power.
+* Two peaks of equal power: the lower bin comes first among the kept peaks,
+  and so among the detections (see Tracker).
 * A detection inside the gate of a slot that dies in the same tracker run:
   the gate still keeps the detection from claiming a slot.
 * Two slots picking one detection: the nearer slot wins, then the lower slot.
