@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported the faults they could show. A second review of the plan added the
+The architecture was reviewed before design work from the requirements and
+the plan alone. Concrete cases were worked through it, and each fault that a
+case could show was reported. A second review of the plan added the
 cases R2-1 to R2-5. The table keeps each failing case, its severity, the fix
 now in the specification, and the test or run that covers it. Every test
 named here runs in ``make test`` and passes.
@@ -491,8 +491,9 @@ A review of the release RTL against the requirements found the cases below.
        ``dv/cov/cover_points.txt`` or a cover property in the data has no
        hit. The testbench's counts are read from the logs of the coverage
        runs.
-     - ``make coverage`` on seven top-level tests (fails as it must, see
-       Known issues), the whole ``make coverage`` not yet run
+     - ``make coverage`` and ``make check``, which end in this report. On
+       seven top-level tests it failed as it must (Known issues), and the
+       whole suite has not been run with it
 
 Findings of verification
 ------------------------
@@ -702,7 +703,8 @@ it where the rule itself changed.
        age SP + TOL + 1, and the age of the stray run stopped there too.
      - Serious
      - Both ages are 23 bits and stop at 2^21, above every close and
-       agreement edge. The checker asserts that the window age never stops.
+       agreement edge. The ingest checker asserts that the window age never
+       reaches the stop.
      - ``test-top-small-long-spacing``, ``test-ingest_small`` and
        ``test-ingest_large`` (long spacing)
    * - TL-3
@@ -714,13 +716,15 @@ it where the rule itself changed.
        stayed high and a new start left ``STATUS`` at 0xA, and without a
        stop ``LAST_HOP`` stayed 0 through six regular hops.
      - Serious
-     - No window opens and no re-anchoring takes place while five samples
-       are resolved and not yet started in the beamformer (specification
-       changed, Below the minimum spacing, Queue limit). The queue takes
-       every push, and the checkers assert that at most eight samples wait
-       and that no push meets a full queue.
+     - No window opens and no re-anchoring takes place while five or more
+       slow-time samples are resolved and not yet started in the beamformer
+       (specification changed, Below the minimum spacing, Queue limit). The
+       queue takes every push, and the checkers assert that at most eight
+       samples wait and that no push meets a full queue.
      - ``test-top-small-bf-overflow``, ``test-top-large-bf-overflow``,
-       ``test-ingest_small`` and ``test-ingest_large`` (sample limit)
+       ``test-top-small-bf-overflow-stop`` and
+       ``test-top-large-bf-overflow-stop`` (BUSY after the stop, then a new
+       start), ``test-ingest_small`` and ``test-ingest_large`` (sample limit)
    * - P-1
      - Either build, ``TRACK_EN`` with ``MAX_DET`` 2, ``BIRTH`` 2 and
        ``DEATH`` 8, one walker at 1 to 3 m, ramps at the minimum spacing
@@ -739,10 +743,11 @@ it where the rule itself changed.
        complete and the beamformer has ended sample 14, which is early
        enough that nothing waits at or above the minimum spacing and late
        enough that no such chirp writes before the tracker's last read
-       (specification changed: Gaps, Tracker, Below the minimum spacing).
+       (specification changed, Gaps, Tracker and Below the minimum spacing).
      - ``test-top-trk-small-last-gap``, ``test-top-large-trk-last-gap``,
-       ``test-track_small``, ``test-track_large``, ``test-ingest_small``,
-       ``test-ingest_large``
+       ``test-top-large-trk-last-gap-hold`` (the hold below the minimum
+       spacing), ``test-track_small``, ``test-track_large``,
+       ``test-ingest_small``, ``test-ingest_large``
 
 Timing across unit boundaries
 -----------------------------
@@ -763,22 +768,24 @@ them, found the crossing path below.
      - Small build, units kept: the phase of ``brk_track`` through its
        ``busy``, ``pipeline_busy``, the start of ``brk_regs``, ``run_start``
        and the hop-event logic of ``brk_ingest`` back to the phase and the
-       slot entries of ``brk_track``, -324 ps at 1,666 ps. Large build, the
-       APB strobe through ``run_start`` and the hop event to the
-       ``cfg_reg`` of ``brk_track``, -261 ps. The timeline's hop end reached
-       the tracker's registers in the same cycle.
+       slot entries of ``brk_track``, -324 ps of slack at a period of
+       1,666 ps. Large build, the APB strobe through ``run_start`` and the
+       hop event to the ``cfg_reg`` of ``brk_track``, -261 ps. The
+       timeline's hop end reached the tracker's registers in the same cycle.
      - Serious
      - The hop events leave ``brk_ingest`` from registers. The tracker takes
        ``run_start`` itself and the registered hop end on ``hop_end_*``, and
        keeps the cycles of ``cv_hold``, ``busy`` and the swap handshake from
-       its phase in the event cycle. The event unit drops its own register.
-       Still open: ``run_start`` into ``brk_ingest`` and ``brk_track``
-       (``doc/known_issues.rst``).
-     - ``make synth-unit UNIT=brk_rsp`` with ``SYNTH_KEEP``
-       (``doc/timing.rst``), ``test-track_small``, ``test-track_large``,
-       ``test-event_small``, ``test-event_large``, ``test-ingest_small``,
-       ``test-ingest_large``, ``formal-event``, ``formal-ingest``, the
-       top-level tests of the registered hand-offs
+       its phase in the event cycle. The event unit takes the event without
+       a register of its own. No cycle changes at the ports. The paths from
+       ``run_start`` into ``brk_ingest`` and ``brk_track`` still miss the
+       margin (``doc/known_issues.rst``).
+     - ``make synth-unit UNIT=brk_rsp BUILD=small`` and ``BUILD=large`` with
+       ``SYNTH_KEEP`` set to the nine units (``doc/timing.rst``),
+       ``test-track_small``, ``test-track_large``, ``test-event_small``,
+       ``test-event_large``, ``test-ingest_small``, ``test-ingest_large``,
+       ``formal-event``, ``formal-ingest``, and every top-level test, which
+       holds the port cycles to the model
 
 Findings of layout sign-off
 ---------------------------
@@ -789,12 +796,13 @@ not part of ``make test``, and the row below gives the figures of its run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 44 30 20
+   :widths: 6 34 8 30 22
 
    * - No.
      - Failing case
-     - Resolution
-     - Run
+     - Severity
+     - Fix
+     - Covered by
    * - L-1
      - Every unit layout is timed against 400 ps port budgets, so a path that
        crosses units through logic on both sides was covered only by those
@@ -804,12 +812,17 @@ not part of ``make test``, and the row below gives the figures of its run.
        state. The budgets let three units take 1,226, 826 and 1,226 ps of a
        path that has 1,626 ps, and only the synthesis of the flattened
        design timed it.
-     - The routed units of a build are now timed together under the top at
-       both corners, and ``make pnr-report`` fails on their negative slack.
-       On the RTL of commit ``d68c101`` the small build misses setup at the
-       slow corner by 1,417.9 ps, and by 869.1 ps with no wire between the
-       layouts. The worst path runs from the busy term of
-       ``brk_track_angle`` through ``pipeline_busy``, ``run_start`` and the
-       hop event of ``brk_ingest`` back into the start state of
-       ``brk_track``. The RTL is not yet changed (``doc/known_issues.rst``).
-     - ``make pnr-join BUILD=small``, ``make pnr-report``
+     - Serious
+     - ``make pnr-join`` times the routed units of a build together under
+       the top at both corners, and ``make pnr-report`` fails on their
+       negative slack. On the RTL of commit ``d68c101`` the small build
+       misses setup at the slow corner by 1,417.9 ps, and by 869.1 ps with
+       no wire between the layouts. The worst path runs from the busy term
+       of ``brk_track_angle`` through ``pipeline_busy``, ``run_start`` and
+       the hop event of ``brk_ingest`` back into the start state of
+       ``brk_track``. The present RTL registers that hop event (UB-1), but
+       ``run_start`` still reaches ``brk_ingest`` and ``brk_track`` in one
+       cycle (``doc/known_issues.rst``), and neither build has been joined
+       on it.
+     - ``make pnr-join BUILD=small`` and ``make pnr-join BUILD=large``, then
+       ``make pnr-report``

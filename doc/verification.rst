@@ -366,6 +366,9 @@ and a rising ``irq``.
      - Every test of 9 hops or more, ``top-small-thresholds``
    * - Record and column stalled
      - ``top-small-backpressure``, ``top-small-stall``
+   * - Rising ``irq``
+     - Every top-level test that releases a hop, because the plant sets
+       ``IRQ_ENABLE`` to 0xF
 
 Chirp cause 4 (OVERRUN) and the released-late flag need a ramp spacing below
 the minimum. They are reached by the paced corner cases
@@ -1510,8 +1513,9 @@ column layout) and compiles a small program against ``sw/brk_rsp_regs.h`` to
 compare every offset, reset value, field shift, mask, width and clamp limit
 that the header defines. A value the header lacks fails the check.
 
-Six top-level cases, registered in ``dv/tb/top_regs.mk``, compare every
-output with the model. A case whose ``flags`` set ``final_slot_state`` also
+The top-level cases below compare every output with the model. The two
+slot-state cases are registered in ``dv/tb/slot_state.mk`` and the others in
+``dv/tb/top_regs.mk``. A case whose ``flags`` set ``final_slot_state`` also
 reads ``SLOT_STATE`` of every slot, ``LAST_HOP`` and ``ALARM_SLOTS`` after the
 final status.
 The testbench expects each slot's live, manual and held flags, event state,
