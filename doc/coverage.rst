@@ -102,9 +102,14 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``574cc6d``, with the coverage cases and exclusions of this
-folder. All 113 coverage runs passed (eight at a time on a shared machine).
-The later change of the RAM wrappers (commit ``d4d0f8e``) was not measured.
+clone of commit ``574cc6d``. All 113 coverage runs passed (eight at a time on
+a shared machine). The later complete ``.ci/run`` of ``doc/verification.rst``
+(Continuous integration), still before commit ``d68c101``, passed all 123
+coverage runs, and its per-file figures were not kept. Since commit
+``d68c101``, ``brk_ingest`` with its timeline, ``brk_bf_queue``,
+``brk_event`` (with the new ``brk_event_state.v``), ``brk_track`` and
+``brk_regs`` have changed, as have the exclusions and the cases, and no whole
+coverage run of them is recorded.
 
 .. list-table::
    :header-rows: 1
@@ -182,13 +187,9 @@ part in ``make test``.
      - 4
      - A re-anchor that accepts the first slot of hop 1 in the large build
 
-The last two fail and are known issues. When a re-anchoring strobe is
-accepted by the first slot of a hop, that slot's window never opens, so the
-RTL makes no load for the hop, while the model loads the set on acceptance.
-The specification names only the window opening as the load point. In the
-small case the moved slot 1 appears one hop late (hop 3 record with range
-start 100 instead of 60). In the large case hop 1 takes an empty set, so the
-manual slots 0 and 1 are not live from hop 2 on.
+In the last two the re-anchoring resolves the first slot of a hop before its
+window opens, so the hop's set loads in the cycle of the re-anchoring strobe
+(``doc/interface.rst``, Shadow and active sets).
 
 Exclusions
 ----------
@@ -241,6 +242,5 @@ step, therefore leaves ``psel`` low. The top-level testbench leaves one idle
 cycle after each untimed access for this reason, which only moves the
 accesses before cycle 0. The register test (``test-regs``) times its
 accesses to the cycle and keeps the pattern, so it is left out of the
-coverage runs (``COV_SKIP`` in ``dv/cov/cov.mk``); the register file is
-measured through the top-level cases. The figures above were measured by
-``make coverage`` on this tree.
+coverage runs (``COV_SKIP`` in ``dv/cov/cov.mk``). The register file is
+measured through the top-level cases.

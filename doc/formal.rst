@@ -12,9 +12,10 @@ internal invariants that induction needs, so every proof but one is unbounded
 
 Run every proof with ``make formal``, or one of them with ``make formal-fifo``,
 ``formal-event``, ``formal-regs``, ``formal-stream``, ``formal-ingest``,
-``formal-clutter`` or ``formal-bf``. A proof passes only when the prover reports PASS. A failed
-induction step, an undecided proof, a missing prover or a run that leaves no
-log fails the target. Each task writes its log and any counterexample trace to
+``formal-stft``, ``formal-feat``, ``formal-clutter`` or ``formal-bf``. A
+proof passes only when the prover reports PASS. A failed induction step, an
+undecided proof, a missing prover or a run that leaves no log fails the
+target. Each task writes its log and any counterexample trace to
 ``build/formal/<proof>_<task>/`` (``logfile.txt`` names the trace file).
 
 Results
@@ -85,7 +86,11 @@ with other jobs. The depth is the length of the induction in cycles, or for
      - 45 s to 66 s
 
 The ``regs`` row was measured again with ``make formal-regs`` on the RTL that
-fails a transfer held through a reset. The whole set takes one to five minutes.
+fails a transfer held through a reset, and the ``event`` row on the RTL that
+clears the slot state at the swap. The ``ingest`` and ``bf`` rows were
+measured before ``brk_ingest_desc`` gained the channel-vector hold and
+``brk_bf_queue`` stopped dropping a push into a full queue. The whole set
+takes one to five minutes.
 
 Properties
 ----------
@@ -116,9 +121,10 @@ Properties
        ``tlast`` hold. ``tvalid`` is low in reset.
    * - ``regs``
      - ``s_apb_pready`` equals ``rst_n``. ``s_apb_pslverr`` is high exactly in
-       the access phase of an access to an unmapped address, and a read of an
-       unmapped address returns zero. The address map in the harness is
-       written from the register table, not from the RTL decode.
+       the access phase of an access to an unmapped address or of one held
+       through a reset, and a read of an unmapped address returns zero. The
+       address map in the harness is written from the register table, not
+       from the RTL decode.
        ``IRQ_STATUS`` and ``ERR_STATUS`` step as old AND NOT clear OR set, so
        a hardware set wins over a W1C clear in the same cycle, and
        ``ERR_COUNT[0]`` restarts at 1 when an error meets its clear. The run
@@ -260,13 +266,17 @@ flags alike. It is not proved.
 Simulation
 ----------
 
-``dv/formal/brk_formal_sva.sv`` holds the same properties as concurrent
+``dv/formal/brk_formal_sva.sv`` holds most of these properties as concurrent
 assertions and binds them into ``brk_event``, ``brk_regs``,
-``brk_feat_stream``, ``brk_ingest`` and ``brk_bf``. The beamformer assertions
-hold over every sample of a test, beyond the bound of the proof. It also asserts the ingest timeline
-contract on the real timeline. ``make test-formal_sva_ingest`` runs the ingest
-unit test with the file added. To run the assertions in another test, add the
-file to its file list after the RTL.
+``brk_feat_stream``, ``brk_ingest`` and ``brk_bf``. It has neither the
+generation paths and renewed slots of ``event`` nor the held transfer of
+``regs``, and its ``f_pslverr_map`` still expects the address map in every
+access phase, so it would fire on a transfer held through a reset. The
+beamformer assertions hold over every sample of a test, beyond the bound of
+the proof. It also asserts the ingest timeline contract on the real
+timeline. ``make test-formal_sva_ingest`` runs the ingest unit test with the
+file added. To run the assertions in another test, add the file to its file
+list after the RTL.
 
 The ``stream`` word order and the ``stft`` bank properties are written again
 as concurrent assertions in the bound checkers ``rtl/brk_feat_checker.sv``
@@ -291,5 +301,8 @@ Not proved
   rule in simulation.
 * The ingest timeline itself, the deadline and release timing of
   ``brk_event``, the record contents and every arithmetic result.
+* The channel-vector ownership and the tracker's channel-vector hold, which
+  the top-level checker asserts in simulation (``a_cv_write_after_reads``,
+  ``a_cv_trk_hold``).
 * ``ERR_COUNT`` counters other than class 0, which come from the same
   generate loop.

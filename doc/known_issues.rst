@@ -38,25 +38,33 @@ other kind is not excused.
        in every unit and top-level test, but no proof covers it, and a read
        that met a write would return the data of the previous read with no
        flag. The ownership depends on the owner check of the early release
-       after a TX1 gap, and for a tracked hop that ends in a gap on the
-       timing margin of the tracker's hold. That hold ends before the
-       tracker's reads, which end at most 666 cycles (small build 203) after
-       it, while a chirp admitted at its end writes its first channel vector
-       1,068 cycles (549) later. The top-level checker asserts the outcome
-       (``a_cv_trk_hold``), and no proof covers it either.
-       ``test-top-large-cv-overrun-cut`` drives seven large-build samples
-       whose TX0 ramp is an OVERRUN gap and whose TX1 ramp is cut short,
-       each between live samples. In its run at seed 1
-       the assertion held, and the model kept the next TX0 chirp waiting
-       for the release of the live sample before the gap by 273 to 1,109
-       cycles. Only at hop 2 sample 13 (1,109 cycles) would a release
-       without the owner check have put that chirp's first writes inside
-       the beamformer's pass. At the other six samples it would show only
-       as an admission that differs from the model. A copy of the RTL whose
-       early release skipped the owner check was run once on that case at
-       seed 1. This assertion and ``a_cv_write_after_reads`` of the top-level
-       checker both fired at the write into the TX0 group of hop 2 sample
-       12, the live sample before the gap at sample 13.
+       after a TX1 gap in ``brk_ingest_desc``, and on the tracker's hold (next
+       row). ``test-top-large-cv-overrun-cut`` drives seven large-build
+       samples whose TX0 ramp is an OVERRUN gap and whose TX1 ramp is cut
+       short, each between live samples. In its run at seed 1, on RTL older
+       than commit ``d68c101``, the assertion held, and the model kept the
+       next TX0 chirp waiting for the release of the live sample before the
+       gap by 273 to 1,109 cycles. Only at hop 2 sample 13 (1,109 cycles)
+       would a release without the owner check have put that chirp's first
+       writes inside the beamformer's pass. At the other six samples it would
+       show only as an admission that differs from the model. A copy of the
+       RTL whose early release skipped the owner check was run once on that
+       case at seed 1. This assertion and ``a_cv_write_after_reads`` of the
+       top-level checker both fired at the write into the TX0 group of hop 2
+       sample 12, the live sample before the gap at sample 13.
+   * - Margin of the tracker's channel-vector hold
+     - Weakness
+     - For a tracked hop whose last sample is a gap, ``cv_hold`` admits the
+       chirps of later hops again from H(h), before the tracker has read that
+       hop's channel vectors. The reads end at most 666 cycles (small build
+       203) after H(h), and a chirp admitted at H(h) writes its first channel
+       vector 1,068 cycles (549) after its admission, so only the pipeline
+       latency keeps the write behind the reads (``doc/track.rst``,
+       Channel-vector hold). The top-level checker asserts the outcome
+       (``a_cv_trk_hold`` and ``a_cv_trk_hop_chirps`` in
+       ``rtl/brk_rsp_checker.sv``), and no proof covers it. A later change of
+       the read-out, clutter or angle latency that closes the margin would
+       show only in simulation.
    * - Envelopes of a flat cumulative spectrum
      - Weakness
      - The envelopes are found on exact sums of the column bins, so they
@@ -64,11 +72,13 @@ other kind is not excused.
        cumulative power stays within that error of the 10% or 90% level over
        two bins or more, an envelope can still land more than one bin from
        float64. ``make model-envelope-margin`` measures this on the full
-       columns of every case in ``dv/tests/cases``: the bins moved the
-       cumulative power by up to 3.3 parts in 10^5 of the total, float64
-       crossed a level by as little as 1.8 parts in 10^5, and all 1,218
-       envelopes equalled float64. The smallest margin lies below the largest
-       error, so a case with a flatter cumulative power could miss.
+       columns of every case in ``dv/tests/cases``. On the cases of commit
+       ``eb580b2`` the bins moved the cumulative power by up to 3.3 parts in
+       10^5 of the total, float64 crossed a level by as little as 1.8 parts
+       in 10^5, and all 1,218 envelopes equalled float64. The smallest margin
+       lies below the largest error, so a case with a flatter cumulative
+       power could miss. The 39 cases added and the 61 changed since have not
+       been measured.
    * - False alarms per 50 non-fall activities on the evaluation set
      - Missed target
      - Two attempts have been made, each with reset values chosen on the
@@ -82,7 +92,12 @@ other kind is not excused.
        build, and their traces have not been analysed. The false alarms of
        the tuning runs started as a candidate on a walker whose swing reached
        ``FALL_SWING``, and the held slot then counted the stillness of the
-       place the walker left (the weaknesses below).
+       place the walker left (the weaknesses below). Both attempts, and the
+       tuning runs that the rows below cite, ran while the plant's bodies
+       breathed along their heading. The bodies now breathe along the torso
+       normal with a rate and depth drawn per body (``doc/verification.rst``,
+       Plant), which changes the scenarios of both sets, and ``make detect``
+       has not been run since, so these figures are stale.
    * - Stillness of an empty place
      - Weakness
      - STILL_CHECK counts every hop whose energy is below ``STILL_ENTER``,
@@ -136,22 +151,41 @@ other kind is not excused.
    * - Strobe in the only cycle of a late held window
      - Test gap
      - A held window that opens after E(k) + TOL closes in the next cycle,
-       and a strobe in its opening cycle lies in the window (Below the
-       minimum spacing, Queue limit). The model refuses a case that places a
-       strobe there, and no test does.
+       and a strobe in its opening cycle lies in the window
+       (``doc/interface.rst``, Below the minimum spacing, Queue limit). The
+       model refuses a case that places a strobe there, with a message from
+       ``dv/model/timeline.py`` that still calls the rule unspecified. No test
+       places one, so the RTL is not checked in that cycle.
    * - Hop without a pending-hop entry
      - Test gap
      - No test reaches a hop that finds both pending-hop entries taken. Its
        ``EVT_DROP`` set cycle, its count beside a record dropped in the same
        cycle and its term in the fall of ``BUSY`` after a stop are specified
-       from the RTL, and no test in ``make test`` runs them.
+       from the RTL, and no test in ``make test`` runs them. A paced case that
+       reaches it fails in the model. Such a hop also gets no
+       ``decisions_done`` pulse (``doc/event.rst``, Overload), while the
+       Decide phase of ``brk_track`` waits for one after every hop with a
+       tracker run (``decided_reg``). The tracker would then stay in that
+       phase with ``busy`` high until a later pulse, which may belong to an
+       earlier hop still being decided, or never come, because the next hop's
+       beamforming waits for the swap that the tracker holds back. If none
+       comes, ``BUSY`` never falls and only a reset ends the run. The
+       specification's Y(h) does not allow for this wait. It was found by
+       reading the RTL, and no simulation has reached it.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The
        column-bank and read-pass proofs assume that the transform delivers
-       bins in frames of 128, and the spectrogram FIFO proof assumes that
-       its RAM returns the word last written at an address. Both contracts
-       are checked in simulation only (``doc/formal.rst``).
+       bins in frames of 128, the spectrogram FIFO proof that its RAM returns
+       the word last written at an address, the beamformer proof that no
+       sample arrives while its queue holds eight, and the event proof that a
+       table generation steps by one at most and that every decision carries
+       the generation of the table in place. These contracts are checked in
+       simulation only (``doc/formal.rst``, Contracts). The simulation copy of
+       the properties (``dv/formal/brk_formal_sva.sv``) would fire on a
+       transfer held through a reset (``doc/formal.rst``, Simulation). Only
+       ``test-formal_sva_ingest`` compiles it, and that test has no
+       ``brk_regs``.
    * - Restart timing in the model
      - Weakness
      - The model does not time ``STATUS.BUSY`` exactly, so it refuses a
@@ -160,9 +194,19 @@ other kind is not excused.
        write at a later cycle that yields the same outputs.
    * - Mutants M12 and M29
      - Weakness
-     - Both are proved equivalent with SymbiYosys under an input rule (lane
-       b follows lane a; the ramp spacing exceeds the tolerance by at least
-       2), because eqy cannot take such a rule (``dv/mutants/README.rst``).
+     - Both are proved equivalent under an input rule, because eqy cannot
+       take such a rule: M12 by SymbiYosys on a miter in which lane b follows
+       lane a, and M29 by the register correspondence of Yosys with the ramp
+       spacing at least the tolerance plus 2 (``dv/mutants/README.rst``).
+   * - Line of mutant M01
+     - Weakness
+     - The mutant runner applies a row's fault to the nearest line that holds
+       its old text (``dv/mutants/mutants.py``). M01 was drawn on the reset
+       of the hop-power bank flags of ``brk_track``, listed at line 171. That
+       reset now lies at line 182, and the same text at line 166, the reset
+       of the tracker's run, decision and last-sample flags, is nearer, so
+       ``make mutants`` mutates line 166 and the bank reset is no longer
+       mutated. The row in ``dv/mutants/table.tsv`` must name line 182.
    * - Shadow limit against long merges
      - Weakness
      - A shadowed slot dies after 8 DEATH shadowed runs, 64 at the reset DEATH
@@ -228,7 +272,8 @@ other kind is not excused.
        integration). From the measured CPU times the same run would take
        about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its
        coverage run and the equivalence proof of mutant M33 each take 17 to 21
-       minutes on any number of cores.
+       minutes on any number of cores. That run had 172 tests, and 185 are
+       registered now.
    * - ``test-top-trk-small-cross-breathing``
      - Failing test
      - The crossing of ``top-trk-small-cross`` with the drawn breathing of
@@ -241,19 +286,20 @@ other kind is not excused.
        and its cause has not been analysed beyond that.
    * - Coverage goal and cover points on the whole suite
      - Missed target
-     - The coverage report fails below 90% of the lines or branches of
-       either build and on a cover point without hits, and the whole ``make
-       coverage`` has not been run with these checks. The last whole run met
-       the goal in both builds (``doc/coverage.rst``, Results). A run on
-       seven top-level tests (``top-small-backpressure``,
-       ``top-small-faults``, ``top-small-close-fall``,
-       ``top-small-fall-forward``, ``top-small-late``,
-       ``top-large-pair-gap``, ``top-large-overrun``) failed as it must:
-       93.5% and 89.6% small, 87.4% and 84.1% large, and no hit for
-       ``chirp cause 5`` or ``valid column streamed``. Every other listed
-       point and the three cover properties were hit. Cause 5 is a REANCHOR
-       gap, which only the large build makes. The test plan names
-       ``top-small-faults``, ``top-small-reanchor`` and
-       ``top-large-pair-gap`` for it, but none of them hits it in the
-       simulator. ``top-cov-large-timeline`` hits it once, so the whole run
-       depends on that one case for this point.
+     - The coverage report fails below 90% of the lines or branches of either
+       build or of both merged, on a cover point without hits and on a stale
+       exclusion. The whole ``make coverage`` has not been run with these
+       checks. The last whole runs met the goal in both builds on RTL older
+       than commit ``d68c101`` (``doc/coverage.rst``, Results). A run on seven
+       top-level tests (``top-small-backpressure``, ``top-small-faults``,
+       ``top-small-close-fall``, ``top-small-fall-forward``,
+       ``top-small-late``, ``top-large-pair-gap``, ``top-large-overrun``)
+       failed as it must: 93.5% and 89.6% small, 87.4% and 84.1% large, and no
+       hit for ``chirp cause 5`` or ``valid column streamed``. Every other
+       listed point and the three cover properties were hit. In that run the
+       testbench counted ``valid column streamed`` on the beat of the hop
+       number. It now counts it on the beat that carries the valid flag, and
+       no coverage run with that count is recorded. Cause 5 is a REANCHOR gap,
+       which only the large build makes, and the test plan names
+       ``top-cov-large-timeline`` for it, the one case that hits it (once).
+       The whole run therefore depends on that case for this point.

@@ -180,16 +180,8 @@ test that disagrees with one of them is resolved in the specification first.
   accepted.
 * A WRONG_TX slot is resolved in the cycle of its strobe. A sample set in the
   cycle in which a window closes is taken before the window closes.
-* A stray strobe that completes a re-anchoring run counts as EARLY as well
-  as REANCHOR, and a wrong-TX one as WRONG_TX and REANCHOR. Sample sets of an
-  OVERRUN ramp count as STRAY.
-* A window held by the queue limit opens no earlier than the cycle after the
-  previous slot is resolved or accepted. A run that reaches REANCHOR in a
-  held cycle does not re-anchor then, and the next strobe that extends it
-  re-anchors if its own cycle is not held.
-* A held window that opens after E(k) + TOL is open for one cycle only. The
-  specification does not say whether a strobe in that cycle lies in the
-  window, so the model refuses such a case.
+* A run that reaches REANCHOR in a held cycle does not re-anchor then, and
+  the next strobe that extends it re-anchors if its own cycle is not held.
 * PAIR_GAP is raised in the cycle the pair's second ramp is resolved, CLIP in
   the cycle of the chirp's last sample, HOP_DONE and LATE in X(h) + 1, and
   ALARM and CANDIDATE in f + 3 in a paced case and in the release cycle
@@ -272,10 +264,13 @@ The model fails, rather than guessing, in these cases:
   room for it and dropped when the lower bound does not, and the model fails
   otherwise. Stall windows with random backpressure are not modelled together
   with a stall until a cycle or a reset.
+* A strobe in the opening cycle of a held window that opens after
+  E(k) + TOL. The specification puts it in the window, but the model refuses
+  the case, with a message that calls the rule unspecified.
 
 The model does not produce cycle timing beyond T_end(h), the release time and
-the status sampling cycle, except in a paced case. It does not model the
-register read values or the ``irq`` pin.
+the status sampling cycle, except in a paced case. Of the register reads it
+models only the slot reads below, and it does not model the ``irq`` pin.
 
 Paced cases
 -----------
@@ -315,8 +310,9 @@ cycle to its line of ``exp_timing.txt``.
 The queue limit is replayed too. Before a window opens, the model counts
 the slots resolved and not yet issued and the slow-time samples resolved and
 not yet started in the beamformer, and it opens the window in the first cycle
-in which both counts are below their limits of eight and five. Re-anchoring
-is skipped in a cycle in which either count is at its limit.
+in which both counts are below their limits of eight and five, but not before
+the second cycle after a MISSING or WRONG_TX gap in the window before it.
+Re-anchoring is skipped in a cycle in which either count is at its limit.
 
 A paced case fails in the model when more than eight samples would wait for
 the beamformer, when 128 or more slow-time samples are issued and not yet
