@@ -14,13 +14,18 @@ Samples and the swap
 A sample is taken on the ``chirp_done`` of its last ramp (TX NUM_TX - 1). Its
 hop, sample number, gap flag (``DESC_SAMPLE_GAP``) and the clip flags of its
 complete chirps enter an eight-entry queue, so samples that arrive while the
-beamformer is busy or waiting for the swap are kept in order.
+beamformer is busy or waiting for the swap are kept in order. The queue
+takes every push and has no full flag. A push never meets a full queue,
+because the ingest timeline holds its windows while five or more samples
+are resolved and not yet started (``doc/ingest.rst``, Timeline holds).
+``sample_started`` pulses in the cycle a sample leaves the queue and feeds
+that count.
 
 The first sample of every hop after the run start's hop 0 waits until
 ``stft_read_done`` and ``cen_done`` of the previous hop have both been seen.
 ``swap_req`` then rises and stays high until ``swap_ack``. The sample leaves
-the queue in the ack cycle, so its first table lookup sees the new table. At or above the minimum ramp spacing the swap is ready
-before the sample arrives.
+the queue in the ack cycle, so its first table lookup sees the new table. At
+or above the minimum ramp spacing the swap is ready before the sample arrives.
 
 .. list-table::
    :header-rows: 1
@@ -173,17 +178,12 @@ Checks
 ------
 
 ``brk_bf_checker.sv`` is bound to every ``brk_bf``. It asserts the swap
-handshake and its precondition, that the queue never overflows, the fixed
-sample time, that no channel vector is read for a gap sample, that centroids
-arrive between samples, that no fill count passes 128, and the ring
-invariant: every slot written once per sample in
-slot order at one ring index, each sample at the index after the previous
-one, starting at 0 after a run start. The queue takes every push, so a push
-into a full queue would corrupt it. The ingest timeline holds its windows
-back while five samples wait for the beamformer, which keeps the queue from
-filling at any ramp spacing (``doc/ingest.rst``, Timeline holds).
-``sample_started`` pulses in the cycle a sample leaves the queue, for that
-count.
+handshake and its precondition, that no sample is pushed into a full queue,
+the fixed sample time, that no channel vector is read for a gap sample, that
+centroids arrive between samples, that no fill count passes 128, and the
+ring invariant: every slot written once per sample in slot order at one ring
+index, each sample at the index after the previous one, starting at 0 after
+a run start.
 
 The unit test runs both builds against ``dv/unit/bf/bf_model.py``, which
 builds the scenario from the seed and computes every ring word, slot

@@ -16,8 +16,11 @@ Data path
    s_apb --> brk_regs: shadow and active sets to brk_ingest, status from every unit
 
 All units run on ``clk`` with the synchronous reset ``rst_n``. No hand-off
-has backpressure. Every consumer is sized and scheduled so that it always
+has a ready signal. Every consumer is sized and scheduled so that it always
 accepts, and ownership of each shared buffer is passed by the pulses below.
+The ingest unit holds each chirp back until its channel vectors and
+hop-power bank are free, and it holds its timeline while the beamformer's
+sample queue could fill, so no later unit has to refuse data.
 
 Hand-offs
 ---------
@@ -42,10 +45,11 @@ Hand-offs
        sent. Field positions are ``DESC_*`` in ``brk_defs.vh``.
    * - ``hop_evt_*``
      - ingest, stft, feat, event
-     - From registers, one cycle after the event. ``hop_evt_start`` marks
-       the run start (hop 0, the run-start set). Otherwise the pulse is the
-       hop-end event of hop ``hop_evt_hop`` in cycle T_end + 1, with the
-       hop's own per-hop set. Consumers capture the set on the pulse.
+     - From registers. With ``hop_evt_start`` the pulse is the run start,
+       in the cycle after ``run_start``, with hop 0 and the run-start set.
+       Otherwise it is the hop-end event of hop ``hop_evt_hop`` in cycle
+       T_end + 1, with the hop's own per-hop set. Consumers capture the set
+       on the pulse.
    * - ``hop_end_*``
      - ingest, track
      - The hop-end event alone, from registers, in cycle T_end + 1: hop
@@ -84,15 +88,21 @@ Hand-offs
      - track, ingest
      - Bank b still holds a hop the tracker has not read. Ingest admits no
        first chirp of a hop of parity b while it is set.
-   * - ``bf_sample_start``
+   * - ``bf_sample_start`` (``sample_started`` of ``brk_bf``)
      - bf, ingest
-     - The beamformer takes a slow-time sample from its queue. Ingest counts
-       the samples it has resolved and the beamformer has not yet started.
-   * - ``swap_req``, ``swap_ack``, ``track_table``
+     - Pulses in the cycle the beamformer takes a slow-time sample from its
+       queue. Ingest counts the samples it has resolved and the beamformer
+       has not yet started.
+   * - ``swap_req``, ``swap_ack``
      - bf, track
      - The beamformer holds ``swap_req`` when it is ready to start the first
        slow-time sample of a hop. ``swap_ack`` pulses when the tracker's
-       result is ready. The table changes at the end of the ack cycle.
+       result is ready, and the sample starts in the ack cycle.
+   * - ``track_table``
+     - track, bf and event
+     - The table in place, from flops. It changes at the end of the ack cycle
+       and at the end of the ``run_start`` cycle. The event unit takes the
+       live flag and the lowest generation bit of each entry.
    * - ``sample_valid``, ``sample_last``, ``sample_gap``, ``sample_tag``
      - bf, track
      - A slow-time sample has been written to every ring. The tag names the

@@ -7,18 +7,36 @@ event. This page describes the internal timing that you need when you change
 the unit or its neighbours. The state table, the record layout and the release
 time are given in the specification (Events, Output streams and Timing).
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``brk_event``
+     - Pending hops, threshold compares, staged records, release engine,
+       event pulses
+   * - ``brk_event_state``
+     - Event state and counter of every slot, their renewal at the swap, the
+       next state of the deciding slot, ``slot_state``, ``slot_held`` and
+       ``alarm_slots``
+   * - ``brk_fifo``
+     - Record FIFO of 64 beats
+
 Pending hops
 ------------
 
 Each hop-end event (``hop_evt_valid`` with ``hop_evt_start`` low) opens an
-entry in a queue of two pending hops. The entry holds the hop number, the
-event thresholds of the hop's own per-hop set (``HC_*`` fields of
-``hop_evt_cfg``) and a deadline counter loaded with L_DEC - 4. The event
-reaches the unit in T_end + 1 from the registers of the ingest unit, and the
-entry is opened in that cycle. A feature set is
-matched to the entry whose hop number equals its ``FT_HOP`` field, so every
-decision uses the thresholds of its own hop, whatever has been written to the
-registers since.
+entry in a queue of two pending hops. The event comes from the registers of
+the ingest unit in T_end + 1, and the entry is opened at the end of that
+cycle. The entry holds the hop number, the event thresholds of the hop's own
+per-hop set (``HC_*`` fields of ``hop_evt_cfg``) and a deadline counter
+loaded with L_DEC - 5, which reaches zero in T_end + L_DEC - 3. A feature
+set is matched to the entry whose hop number equals its ``FT_HOP`` field, so
+every decision uses the thresholds of its own hop, whatever has been written
+to the registers since.
 
 Decisions
 ---------
@@ -32,18 +50,17 @@ A feature set passes three registered stages:
 #. The slot's state and counter are read and written in the same cycle, and
    the record fields are staged.
 
-The slot state lives in flops in ``brk_event_state``. Because the read and the
-write of a slot are in one stage, feature sets may arrive on consecutive
-cycles. ``decisions_done`` pulses the cycle after the last slot of a hop is
-written, so ``slot_held`` is already up to date when the tracker sees it.
+The slot state lives in flops. Because the read and the write of a slot are
+in one stage, feature sets may arrive on consecutive cycles.
+``decisions_done`` pulses the cycle after the last slot of a hop is written,
+so ``slot_held`` is already up to date when the tracker sees it.
 ``alarm_event`` and ``candidate_event`` pulse the cycle after a slot enters
 ALARM or CANDIDATE.
 
 Slot state at the swap
 ----------------------
 
-``brk_event_state`` also drives ``slot_state``, ``slot_held`` and
-``alarm_slots``. It takes the live flag and the lowest generation bit of each
+``brk_event_state`` takes the live flag and the lowest generation bit of each
 track-table entry from ``track_table`` and keeps a copy of the bit from the
 cycle before. A swap advances a generation by one at most, so in cycle b + 1
 after a swap in cycle b a slot is renewed when the two bits differ or when it
@@ -88,8 +105,8 @@ one register file macro with the head kept in flops.
 
    * - Cycle
      - Step
-   * - T_end
-     - Hop-end event, entry opened
+   * - T_end + 1
+     - Hop-end event on ``hop_evt_valid``, entry opened
    * - T_end + L_DEC - 3
      - Release starts, ``last_hop`` loads
    * - T_end + L_DEC - 2
@@ -134,6 +151,7 @@ compared in the cycle after each swap, four cycles later and after each hop's
 decisions. Before each run start the test checks that both pending-hop
 entries are free. The test fails if any row of the table, the hold case, a
 generation change, a swap that renews or frees a held slot, a slot that is
-not live or an invalid column is never reached. The bound checker (``rtl/brk_event_checker.sv``) asserts that no
-slot enters ALARM without CANDIDATE and then STILL_CHECK in the same
-generation, the stream holding rules and that records enter the FIFO whole.
+not live or an invalid column is never reached. The bound checker
+(``rtl/brk_event_checker.sv``) asserts that no slot enters ALARM without
+CANDIDATE and then STILL_CHECK in the same generation, the stream holding
+rules and that records enter the FIFO whole.

@@ -19,12 +19,14 @@ Structure
      - Contents
    * - ``brk_ingest_timeline``
      - Windows, strobe handling, re-anchoring, acquisition control, slot
-       records, hop-end event, ``cfg_load``, errors 0 to 7
+       records, hop end and complete-sample flag, ``cfg_load``, the count of
+       samples waiting for the beamformer, errors 0 to 7
    * - ``brk_ingest_acq``
      - Input register, the two chirp banks (``brk_ram_1p``, N x 48), lane
        sums and clip flags per bank, error 8 (CLIP)
    * - ``brk_ingest_desc``
-     - Slot queue, admission, descriptors, bank and channel-vector ownership
+     - Slot queue and its congestion flag, admission, descriptors, bank and
+       channel-vector ownership
    * - ``brk_ingest_readout``
      - Lane means, bank read, window ROM (``brk_rom_window``), rounding
    * - ``brk_ingest_hop_incr``
@@ -36,37 +38,38 @@ Structure
 Timeline
 --------
 
-The timeline keeps one counter, the age of the current window slot W since
-its base. The base is the cycle of the previous slot's accepted strobe, or
-its expected time when it accepted none. The window of W opens at age
-SP - TOL, and it closes at age SP + TOL + 1. Both edges are compared one
-cycle ahead and held in registers, so the strobe decision needs no wide
-comparison. A slot that resolves without an accepted strobe moves the base
-on by SP, so later slots keep their expected times. SP and TOL come from the
-active set in the cycle the window opens, before any load in that cycle.
-The first slot of each hop therefore still uses the previous hop's spacing,
-and the second slot uses the new one.
-
-The age is a signed 23-bit count that stops at 2^21. A window can close as
-late as age SP + TOL + 1, which reaches 2^20 + 2^16 - 1 with the largest
-legal fields, so every window closes at its own edge. The age of the stray
-run has the same width and stops at the same value, above every agreement
-edge, so a run that has gone stale never extends. The checker asserts that
-the window age never reaches the stop.
+The windows are timed by one counter, the age of the current window slot W
+since its base. The base is the cycle of the previous slot's accepted strobe,
+or its expected time when it accepted none. The window of W opens at age
+SP - TOL, and it closes at age SP + TOL + 1. Both edges are compared one cycle
+ahead and held in registers, so the strobe decision needs no wide comparison.
+A slot that resolves without an accepted strobe moves the base on by SP, so
+later slots keep their expected times. SP and TOL come from the active set in
+the cycle the window opens, before any load in that cycle. The first slot of
+each hop therefore still uses the previous hop's spacing, and the second slot
+uses the new one.
 
 In one cycle the timeline can resolve up to four slots, always in slot
 order: the acquiring slot (complete chirp or CUT_SHORT), W (MISSING, WRONG_TX,
-OVERRUN or REANCHOR), and W+1 and W+2 when a closing window and a re-anchoring
-strobe meet. The sample set of the cycle is handled first, then the window
-close, then the strobe.
+OVERRUN or REANCHOR), W+1 (REANCHOR or OVERRUN) and W+2 (OVERRUN). W+1 and
+W+2 resolve only in a cycle with a re-anchoring strobe, and W+2 only when a
+closing window or a wrong-TX strobe has resolved W in that cycle. The sample
+set of the cycle is handled first, then the window close, then the strobe.
 
-A strobe in W's window with the wrong TX index makes W a WRONG_TX gap and is
-then handled as a stray strobe for the run, without EARLY. When it completes
-the run, the re-anchoring falls on W+1 in the same cycle, with the same
-choice between W+1 and W+2 as after a window close. In the large build the
-TX index of such a strobe always matches W+1. In the small build it has TX
-index 1, which never extends a run, so it can only start one. Only one run
-is kept, with the cycle and TX index of its last strobe.
+The stray run is kept as the age and TX index of its last strobe and a
+length that stops at 15. A wrong-TX strobe in W's window resolves W and then
+joins the run as a stray strobe does. When it completes the run, the
+re-anchoring falls on W+1 in the same cycle, with the same choice between
+W+1 and W+2 as after a window close. In the large build the TX index of such
+a strobe always matches W+1. In the small build it has TX index 1, which
+never extends a run, so it can only start one.
+
+Both ages are signed 23-bit counts that stop at 2^21. The latest window edge,
+SP + TOL + 1, reaches 2^20 + 2^16 - 1 with the largest legal fields, so a
+stopped stray age lies above every agreement edge and a run that has gone
+stale never extends. A window held back (see Timeline holds) keeps its age
+counting, and the checker asserts that the window age never reaches the
+stop.
 
 An accepted strobe takes bank 0 if it is free and bank 1 otherwise. A bank
 freed by a CUT_SHORT in the same cycle counts as free. When neither bank is
@@ -89,14 +92,16 @@ same cycle:
 * the read-out engine is idle,
 * the chirp's TX has no channel-vector group in use. The flag is set at
   admission, together with the chirp's sample tag (hop number modulo 8 and
-  sample index), and is cleared only by a ``cv_release`` pulse whose
-  ``cv_release_tag`` equals that tag. A matching release in the admission
-  cycle counts.
+  sample index). It is cleared by a ``cv_release`` pulse whose
+  ``cv_release_tag`` equals that tag, and a matching release in the
+  admission cycle counts. In the large build the issue of a TX1 gap also
+  clears the TX0 flag, for admissions from the next cycle, when the flag
+  holds the tag of the gap's own sample.
 * for the first chirp admitted in a hop, ``hp_bank_busy`` of the hop's parity
   is low.
 * ``cv_hold`` is low, or ``cv_hold_hop`` equals the chirp's hop number modulo
-  8. The tracker holds the chirps of later hops in this way while its reads
-  of a closed hop's channel vectors are not yet bounded.
+  8. The tracker holds the chirps of later hops in this way
+  (``doc/track.rst``, Channel-vector hold).
 
 A chirp that waits keeps its bank and holds back every later descriptor.
 
@@ -124,10 +129,12 @@ the cycle after its last read.
 Timeline holds
 --------------
 
-Two counts hold the timeline back. While either is at its limit, no new
-window opens and no re-anchoring takes place. A window that was already open
-still takes a strobe or closes, and an acquisition in progress still ends,
-so the timeline needs nothing from the rest of the block to resolve them.
+Two counts hold the timeline back, with the limits of the specification
+(Below the minimum spacing, Queue limit). While either is at its limit, no
+new window opens and no re-anchoring takes place. A window that was already
+open still takes a strobe or closes, and an acquisition in progress still
+ends, so the timeline needs nothing from the rest of the block to resolve
+them.
 
 .. list-table::
    :header-rows: 1
@@ -146,38 +153,38 @@ The sample count adds the samples each cycle resolves (the resolved slots
 with the last TX index) and subtracts each ``bf_sample_start`` pulse. The
 samples resolved in cycle t are held in a register and added in cycle t + 1,
 as the descriptor queue adds its entering records, so both counts come from
-registers and stay off the strobe path. From the last cycle that is not
-held, at most four consecutive slots resolve: the acquiring slot, W and, with
-a closing window and a re-anchoring strobe, W+1 and W+2. That is four
-samples in the small build and two in the large build, so at most eight
-samples wait and the beamformer's eight-entry queue never receives a push
-while full. The checkers assert both bounds.
-
-Neither count reaches its limit at or above the minimum ramp spacing. Below
-it, the slots that a hold delays end as MISSING gaps and the strobes in them
-are EARLY.
+registers and stay off the strobe path. The count is cleared by
+``run_start`` only, because the samples resolved before a stop still pass
+through the beamformer. The checker asserts that the descriptor queue never
+holds more than 16 slots, that no more than eight samples wait for the
+beamformer, and that no window opens and no re-anchoring takes place while
+the timeline is held.
 
 Hop events and loads
 --------------------
 
-``cfg_load`` is high in the cycle the window of a hop's first slot opens,
-from hop 1 on. The per-hop set on ``hop_cfg`` is captured in the next cycle
-and kept by hop parity until the hop's event. The start event carries the
-run-start set and leaves the unit in the cycle after ``run_start``. The
-tracker takes ``run_start`` itself, so the track table is still rebuilt in
-the start cycle.
+``cfg_load`` is high in the cycle the window of a hop's first slot opens, from
+hop 1 on, or in the cycle of a re-anchoring strobe that resolves that slot
+before its window opens. The per-hop set on ``hop_cfg`` is captured in the
+next cycle and kept by hop parity until the hop's event. The start event
+carries the run-start set and leaves the unit in the cycle after
+``run_start``. The tracker takes ``run_start`` itself, so the track table is
+still rebuilt in the start cycle.
 
 The timeline resolves the hop's last slot in T_end. For a complete last
 chirp this is the cycle of its N-th sample set, so the hop end is derived
 from ``adc_valid``, ``adc_ramp_start`` and ``adc_tx_index`` through a few
-gates after registered state. The unit registers the hop end, its hop
-number, its per-hop set and the complete-sample flag, and drives them on
-``hop_end_*`` and on ``hop_evt_*`` in T_end + 1. No logic of another unit
-then lies between the ADC ports, or ``run_start``, and a register behind a
-hop event. The complete-sample flag is
-high when any slow-time sample of the hop is complete. The timeline keeps a
-flag of the samples resolved so far in the hop and ORs in those resolved in
-the hop-end cycle.
+gates after registered state. The unit registers the hop end with its hop
+number, its per-hop set and the complete-sample flag. The registers drive
+``hop_evt_*`` and ``hop_end_*`` in T_end + 1, and the flag goes only on
+``hop_end_complete``. No logic of another unit then lies between the ADC
+ports, or ``run_start``, and a register behind a hop event. The hop number,
+flag and set registers load in every cycle and count only with the valid
+flag, which keeps the hop end off their load enables.
+
+The complete-sample flag is high when any slow-time sample of the hop is
+complete. The timeline keeps a flag of the samples resolved so far in the
+hop and ORs in those resolved in the hop-end cycle. A stop clears it.
 
 Errors 0 to 7 pulse one cycle after their event, and CLIP two cycles after
 the chirp's last sample set.
@@ -189,8 +196,8 @@ When ``run`` falls, the acquisition in progress is dropped and its bank is
 aborted in the first stopped cycle, and the timeline state is cleared. The
 slot queue is not cleared. It keeps issuing the slots resolved before the
 stop, so a chirp that completed in the last running cycle is still read out.
-This matters for the last chirp of a hop: its hop-end event has already
-reached the event unit, which would otherwise wait for the hop's feature sets
+This matters for the last chirp of a hop. Its hop-end event has already been
+sent to the event unit, which would otherwise wait for the hop's feature sets
 for good. ``busy`` stays high while any bank is in use, a read-out is in its
 pipeline or a slot waits for its descriptor.
 
@@ -206,8 +213,9 @@ that chirp's sample, one release a cycle. A second stub pulses
 ``bf_sample_start`` 8 cycles after the descriptor of each sample's last ramp,
 one a cycle, unless a scenario holds it. The scenarios are:
 
-* nominal hops with strobe jitter, clipped lanes and a held hop-power bank,
-  checking ``cfg_load`` and T_end cycles and the read-out start delay,
+* nominal hops with strobe jitter, clipped lanes, a held hop-power bank and
+  held channel vectors (``cv_hold``), checking ``cfg_load`` and T_end
+  cycles and the read-out start delay,
 * a missing, an early, a wrong-TX and a cut-short strobe, a front end that
   stops mid-ramp, a strobe in the cycle of the N-th sample set and a missing
   last slot of a hop (in the large build each of these also leaves a pair

@@ -11,21 +11,20 @@ specification leaves to the unit.
 Hop sequence
 ------------
 
-The hop-end event of hop h closes the hop. The unit captures the hop's set,
-and the tracker runs for the hop when ``TRACK_EN`` is set and
-``hop_end_complete`` tells that the hop has at least one complete slow-time
-sample, whether or not its last sample is a gap.
+The hop-end event of hop h closes the hop. It arrives on ``hop_end_*`` in
+T_end + 1 from the registers of the ingest unit. The unit captures the hop's
+set, and the tracker runs for the hop when the set has ``TRACK_EN`` and
+``hop_end_complete`` is high.
 
-The event arrives on ``hop_end_*`` in T_end + 1, registered in the ingest
-unit. In that cycle the unit takes its phase as already past Idle, and it
-drives ``cv_hold``, ``cv_hold_hop``, ``busy`` and the swap handshake from
-that phase, so each of them keeps the cycle it would have with the event in
-T_end. The run start comes straight from ``run_start`` with the active set
-on ``start_cfg``, because the rebuilt table must be readable in
-``SLOT_STATE`` from the cycle after the start. The hop's set reaches
-``cfg_reg`` one cycle late, which only a swap in the event cycle could see,
-so the checker asserts that no swap is acknowledged in that cycle. The work then proceeds as
-follows.
+In the event cycle the unit takes its phase as already past Idle, and
+``busy`` and the swap handshake follow that phase. ``cv_hold`` and
+``cv_hold_hop`` come from the event itself in that cycle. Each of them
+therefore keeps the cycle it would have with the event in T_end. The hop's
+set reaches ``cfg_reg`` one cycle later, which only a swap in the event cycle
+could see, so the checker asserts that no swap is acknowledged in that cycle.
+The run start comes straight from ``run_start`` with the active set on
+``start_cfg``, because the rebuilt table must be readable in ``SLOT_STATE``
+from the cycle after the start. The work then proceeds as follows.
 
 .. list-table::
    :header-rows: 1
@@ -52,56 +51,46 @@ follows.
 
 When the tracker does not run for hop h, the unit goes straight to Ready,
 ``hp_bank_busy`` and ``cv_hold`` stay low and ``cv_release`` follows every
-sample one cycle later. Each release carries the sample's tag from the beamformer on
-``cv_release_tag``, and the release after the tracker's reads carries the tag
-of the hop's last sample. The channel vectors are read only after the beamformer's last sample
-of the hop, so the two readers of that memory never meet.
+sample one cycle later. Each release carries the sample's tag from the
+beamformer on ``cv_release_tag``, and the release after the tracker's reads
+carries the tag of the hop's last sample. The channel vectors are read only
+after the beamformer's last sample of the hop, so the two readers of that
+memory never meet.
+
+``swap_ack`` is registered. It answers a ``swap_req`` one cycle after the
+request is seen with the table ready, and never in two cycles in a row. A
+request that arrives with no hop closed since the run start or the last swap
+is acknowledged without a change. The beamformer makes no request for
+hop 0, whose table the run start builds.
 
 Channel-vector hold
 -------------------
 
 When the hop's last sample is a gap, the groups that the tracker reads hold
 the latest complete chirp of each TX, whose own sample was released by the
-general rule, so the deferred release alone does not protect them.
-``cv_hold`` is therefore raised in the cycle after the hop end of every hop
-with a tracker run, with the hop number modulo 8 on ``cv_hold_hop``, and
-ingest admits no chirp of another hop while it is high. It falls after the
-later of two events: ``hp_done`` of the hop, and the end of the beamformer's
-pass over sample 14 (``bf_sample_valid`` with sample 14 in the tag). The
-beamformer then starts the last sample no later than the fall, so the
-tracker's reads are bounded from there.
+general rule, so the deferred release alone does not protect them. ``cv_hold``
+is therefore high from the event cycle of every hop with a tracker run, with
+the hop number modulo 8 on ``cv_hold_hop``, and ingest admits no chirp of
+another hop while it is high. It falls after the later of two events:
+``hp_done`` of the hop, and the end of the beamformer's pass over sample 14
+(``bf_sample_valid`` with sample 14 in the tag). The end of sample 14 is kept
+in a flag until the next ``bf_sample_valid``, so the two events may come in
+either order. By the fall the beamformer has started the last sample, so the
+tracker's reads end a bounded time later. The specification gives that bound
+and the delay to the first write of a chirp admitted at the fall (Below the
+minimum spacing, Tracker).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Last tracker read after the fall, at most
-     - First channel-vector write of a chirp admitted at the fall
-   * - Large
-     - 666 cycles
-     - 1,068 cycles (2N + K_CLUT - 1)
-   * - Small
-     - 203 cycles
-     - 549 cycles
-
-The hold falls well before the reads end. Holding until the reads end would
-delay the first chirp of the next hop in the large build at a sample
-interval of one cycle, when that chirp's strobe cuts the last ramp short.
-The chirp is then due for admission N + 2 cycles after its strobe, and the
-tracker's reads can end more than 600 cycles after it. With the fall as
-above nothing waits at or above the minimum spacing. When the last sample is complete,
-its deferred release comes after the fall and still decides the next hop's
-first admission, so hops that end on a complete sample keep their old
-timing. The margin rests on the pipeline latency from admission to the first
-write, so the top-level checker asserts that no chirp of a later hop writes a
-group before the tracker's last read (``a_cv_trk_hold``) and that each group
-holds a chirp of the tracked hop when its reads begin
-(``a_cv_trk_hop_chirps``).
-
-``swap_ack`` is registered. It answers a ``swap_req`` one cycle after the
-request is seen with the table ready, and never in two cycles in a row. A
-request that arrives with no hop closed since the run start or the last swap
-is the swap for hop 0, which is acknowledged without a change.
+The hold falls before the tracker's reads begin. Holding until the reads end
+would delay the first chirp of the next hop in the large build at a sample
+interval of one cycle, when that chirp's strobe cuts the last ramp short. The
+chirp is then due for admission N + 2 cycles after its strobe, and the
+tracker's reads can end more than 600 cycles after it. The margin rests on the
+pipeline latency from admission to the first write. The unit checker asserts
+that the hold is high only for a hop with a tracker run and is low during
+every tracker read. The top-level checker asserts that no chirp of a later hop
+writes a group before the tracker's last read (``a_cv_trk_hold``) and that
+each group holds a chirp of the tracked hop at the end of the hop's last
+sample (``a_cv_trk_hop_chirps``).
 
 Detector and association
 ------------------------
@@ -200,31 +189,33 @@ The generation advances when the live flag or the manual flag changes, and
 for a manual slot whose range start, span or angle changes. Birth and death
 are the live flag's changes, so the claim of a free slot as tentative and the
 release of a tentative slot keep the generation. A claimed slot with
-``BIRTH`` at 1 becomes live on its next assigned hop.
+``BIRTH`` at 1 is live at once. A live slot that dies and is claimed again
+in the same run is marked at the association (``reborn_reg``), and the mark
+advances its generation at the next swap even when the slot stays live.
 
 Tests
 -----
 
 ``make test-track_small`` and ``make test-track_large`` first run two runs of
 twelve hops with random manual settings, reprogrammed slots, gap samples and
-the tracker switched on and off. A hop's gap samples are drawn as none, a
-gap last sample among other gaps, every sample but the last, or every sample,
-and its hop-end event comes before sample 14 or before sample 15 of the
-beamformer. Three runs of forty hops follow with moving
-targets in the hop power and steered channel vectors, some bins holding two
-occupants at different angles, random CFAR, detection, gate, birth and death
-settings and random held flags. The testbench compares the table after every
-swap with a model written from the specification, checks that the table
-changes only at the end of an ack cycle, counts the channel-vector
-releases and their tags against the samples, and checks ``cv_hold`` in every
-cycle against the cycles of the hop end, ``hp_done`` and the end of sample 14. It fails when the tracker runs,
-the directed runs below included, see no detection, birth, death, death after
-shadowed runs, tracked hop ending in a gap, hop with no complete sample, hold
-that waited for sample 14, held slot, pair of equal peaks, equal beam power,
-second angle,
-birth kept out by a gate or by an earlier claim, gated detection outside a
-held slot's span or peak below the minimum range, or (with more than two
-slots) no shared detection or shadowed slot.
+the tracker switched on and off. A hop's gap samples are drawn as none, a gap
+last sample among other gaps, every sample but the last, or every sample, and
+its hop-end event comes before sample 14 or before sample 15 of the
+beamformer. Three runs of forty hops follow with moving targets in the hop
+power and steered channel vectors, some bins holding two occupants at
+different angles, random CFAR, detection, gate, birth and death settings and
+random held flags. The testbench compares the table after every swap with a
+model written from the specification, checks that the table changes only at
+the end of an ack cycle, counts the channel-vector releases and their tags
+against the samples, and checks ``cv_hold`` in every cycle against the cycles
+of the hop end, ``hp_done`` and the end of sample 14. It fails when the
+tracker runs, the directed runs below included, see no detection, birth,
+death, death after shadowed runs, tracked hop ending in a gap, hop with no
+complete sample, hold that waited for sample 14, held slot, pair of equal
+peaks, equal beam power, second angle, birth kept out by a gate or by an
+earlier claim, gated detection outside a held slot's span or peak below the
+minimum range, or (with more than two slots) no shared detection or shadowed
+slot.
 
 Directed cases follow. ``dv/unit/track/directed.py`` holds a second,
 independent implementation of the detection, association and table rules in
