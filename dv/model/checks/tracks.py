@@ -56,6 +56,26 @@ def near_slots(chosen, place, range_tolerance, angle_tolerance):
             and abs(r["angle"] - angle) <= angle_tolerance}
 
 
+def run_hops(all_records, run):
+    """Sorted hops of a run's records, which must follow one another without a break."""
+    hops = sorted({r["hop"] for r in all_records if r["run"] == run})
+    if not hops or hops != list(range(hops[0], hops[-1] + 1)):
+        raise CheckError(f"records of run {run} do not cover a contiguous hop range")
+    return hops
+
+
+def first_kept(sets, first, deadline, last):
+    """Earliest hop up to the deadline from which one slot generation is in every set to the last hop.
+
+    Returns that hop and the generations, or None and an empty set.
+    """
+    for h in range(first, deadline + 1):
+        kept = set.intersection(*(sets[k] for k in range(h, last + 1)))
+        if kept:
+            return h, kept
+    return None, set()
+
+
 def crossing(spec, all_records, options, log):
     """Two occupants that cross in range each keep one live slot generation through the hops."""
     first, last = options["hops"]
@@ -109,9 +129,7 @@ def tracked(spec, all_records, options, log):
     run = options.get("run", 0)
     range_tolerance = options.get("range_tolerance", 2)
     angle_tolerance = options.get("angle_tolerance", 1)
-    hops = sorted({r["hop"] for r in all_records if r["run"] == run})
-    if not hops or hops != list(range(hops[0], hops[-1] + 1)):
-        raise CheckError(f"records of run {run} do not cover a contiguous hop range")
+    hops = run_hops(all_records, run)
     bodies = dict(body_tracks(spec, hops))
     keys = [key for key in bodies if key == options["body"]]
     if len(keys) != 1:
@@ -124,12 +142,11 @@ def tracked(spec, all_records, options, log):
     # Find the earliest hop from which one slot generation stays on the occupant
     by_hop = {h: [r for r in all_records if r["hop"] == h and r["run"] == run] for h in hops}
     sets = {h: near_slots(by_hop[h], places[h], range_tolerance, angle_tolerance) for h in hops}
-    for h in range(hops[0], deadline + 1):
-        kept = set.intersection(*(sets[k] for k in range(h, hops[-1] + 1)))
-        if kept:
-            log(f"{options['body']}: slot and generation {sorted(kept)} on it from hop {h} to "
-                f"{hops[-1]}")
-            return []
+    start, kept = first_kept(sets, hops[0], deadline, hops[-1])
+    if kept:
+        log(f"{options['body']}: slot and generation {sorted(kept)} on it from hop {start} to "
+            f"{hops[-1]}")
+        return []
     bare = [h for h in hops if not sets[h]]
     return [f"{options['body']}: no live tracked slot stays on it from hop {deadline} or earlier "
             f"to hop {hops[-1]} (no slot on it at {len(bare)} of {len(hops)} hops)"]
@@ -210,9 +227,7 @@ def retracked(spec, all_records, options, log):
     run = options.get("run", 0)
     range_tolerance = options.get("range_tolerance", 0)
     angle_tolerance = options.get("angle_tolerance", 1)
-    hops = sorted({r["hop"] for r in all_records if r["run"] == run})
-    if not hops or hops != list(range(hops[0], hops[-1] + 1)):
-        raise CheckError(f"records of run {run} do not cover a contiguous hop range")
+    hops = run_hops(all_records, run)
     places = occupant_places(spec, hops, [weak, strong])
     by_hop = {h: [r for r in all_records if r["hop"] == h and r["run"] == run] for h in hops}
 
@@ -243,12 +258,11 @@ def retracked(spec, all_records, options, log):
     # Require one slot generation on the weaker occupant by the deadline and to the end
     sets = {h: covering_slots(by_hop[h], places[weak][h], range_tolerance, angle_tolerance)
             for h in range(left, hops[-1] + 1)}
-    for h in range(left, deadline + 1):
-        kept = set.intersection(*(sets[k] for k in range(h, hops[-1] + 1)))
-        if kept:
-            log(f"{weak}: slot and generation {sorted(kept)} on it from hop {h} to {hops[-1]}, "
-                f"{h - left} hops after leaving")
-            return []
+    start, kept = first_kept(sets, left, deadline, hops[-1])
+    if kept:
+        log(f"{weak}: slot and generation {sorted(kept)} on it from hop {start} to {hops[-1]}, "
+            f"{start - left} hops after leaving")
+        return []
     bare = [h for h in sets if not sets[h]]
     return [f"{weak}: no live tracked slot stays on it from hop {deadline} or earlier to hop "
             f"{hops[-1]} (no slot on it at {len(bare)} of {len(sets)} hops after leaving)"]

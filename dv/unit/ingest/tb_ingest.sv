@@ -222,6 +222,13 @@ module tb_ingest #(
     ramps.push_back(ramp);
   endtask
 
+  // Schedule whole ramps for consecutive slots, the first at base, one spacing apart
+  task automatic schedule_slots(input longint base, input int first, input int count,
+                                input int spacing = SP);
+    for (int k = first; k < first + count; k++)
+      schedule(base + (k - first) * spacing, k % NUM_TX, N, k);
+  endtask
+
   always @(negedge clk) begin
     ramp_t ramp;
     adc_valid      <= 1'b0;
@@ -703,7 +710,7 @@ module tb_ingest #(
     slots = R + 4;
     empty_before = gap_hops;
     schedule(t0, 1'b0, 100, -1);
-    for (int k = R; k < slots; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0 + R * SP, R, slots - R);
     expect_cause[0] = GAP_CUT_SHORT;
     for (int k = 1; k < R; k++) expect_cause[k] = GAP_MISSING;
     expect_end[0] = t0 + (R - 1) * SP + TOL + 1;
@@ -724,7 +731,7 @@ module tb_ingest #(
     start_run();
     t0 = cyc + 40;
     slots = 10;
-    for (int k = 0; k < slots; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, slots);
     if (NUM_TX == 2) begin
       expect_cause[5] = GAP_OVERRUN;
       expect_err[ERR_OVERRUN] = 1;
@@ -752,12 +759,12 @@ module tb_ingest #(
     $display("[%0d] re-anchor", cyc);
     start_run(3);
     t0 = cyc + 40;
-    for (int k = 0; k < 6; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, 6);
     first = (NUM_TX == 2) ? 10 : 9;
     u3 = t0 + 8 * SP + SP / 2;
     schedule(u3 - 2 * SP, 1'b0, N, -1);
     schedule(u3 - SP, (NUM_TX == 2), N, -1);
-    for (int m = 0; m < 4; m++) schedule(u3 + m * SP, (first + m) % NUM_TX, N, first + m);
+    schedule_slots(u3, first, 4);
     slots = first + 4;
     expect_cause[6] = GAP_MISSING;
     expect_cause[7] = GAP_MISSING;
@@ -827,7 +834,7 @@ module tb_ingest #(
     t0 = cyc + 40;
 
     // Schedule six slots on the timeline, then the stray strobes
-    for (int k = 0; k < 6; k++) schedule(t0 + k * LEGAL_SPACING, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, 6, LEGAL_SPACING);
     stray_time = t0 + 6 * LEGAL_SPACING + LEGAL_SPACING / 2;
     schedule(stray_time, 1'b0, N, -1);
     anchor_time = stray_time + distance;
@@ -842,8 +849,7 @@ module tb_ingest #(
 
     // Schedule the re-anchoring strobe and three more at the spacing
     first = (anchor_slot % NUM_TX == anchor_tx) ? anchor_slot : anchor_slot + 1;
-    for (int m = 0; m < 4; m++)
-      schedule(anchor_time + m * LEGAL_SPACING, (first + m) % NUM_TX, N, first + m);
+    schedule_slots(anchor_time, first, 4, LEGAL_SPACING);
     slots = first + 4;
 
     // Expect missing slots up to the re-anchor and one re-anchor gap if the TX differs
@@ -871,12 +877,12 @@ module tb_ingest #(
     $display("[%0d] TX sequence restarted on the ramp grid", cyc);
     start_run(3);
     t0 = cyc + 40;
-    for (int k = 0; k < 6; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, 6);
 
     // Slot 6 gets no ramp, slots 7 to 9 get TX 0, 1 and 0
     schedule(t0 + 7 * SP, 1'b0, N, -1);
     schedule(t0 + 8 * SP, 1'b1, N, -1);
-    for (int k = 10; k < 14; k++) schedule(t0 + (k - 1) * SP, k % NUM_TX, N, k);
+    schedule_slots(t0 + 9 * SP, 10, 4);
     slots = 14;
 
     // Expect the third strobe of the new sequence to re-anchor into slot 10
@@ -902,10 +908,10 @@ module tb_ingest #(
     $display("[%0d] TX sequence restarted on the grid at the end of a hop", cyc);
     start_run(3);
     t0 = cyc + 40;
-    for (int k = 0; k < R - 3; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, R - 3);
     schedule(t0 + (R - 3) * SP, 1'b0, N, -1);
     schedule(t0 + (R - 2) * SP, 1'b1, N, -1);
-    for (int k = R; k < R + 4; k++) schedule(t0 + (k - 1) * SP, k % NUM_TX, N, k);
+    schedule_slots(t0 + (R - 1) * SP, R, 4);
     for (int k = R - 3; k < R; k++) expect_cause[k] = GAP_WRONG_TX;
     expect_end[0] = t0 + (R - 1) * SP;
     expect_err[ERR_WRONG_TX] = 3;
@@ -929,11 +935,11 @@ module tb_ingest #(
     $display("[%0d] wrong-TX strobe starting a run", cyc);
     start_run(2);
     t0 = cyc + 40;
-    for (int k = 0; k < 6; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, 6);
     wrong_time = t0 + 6 * SP + TOL;
     stray_time = wrong_time + SP + TOL;
     schedule(wrong_time, 1'b1, N, -1);
-    for (int k = 8; k < 12; k++) schedule(stray_time + (k - 8) * SP, k % NUM_TX, N, k);
+    schedule_slots(stray_time, 8, 4);
     expect_cause[6] = GAP_WRONG_TX;
     expect_cause[7] = GAP_MISSING;
     expect_err[ERR_MISSING] = 1;
@@ -980,11 +986,11 @@ module tb_ingest #(
     t0 = cyc + 40;
     held = 5 * NUM_TX;
     start_hold = 1;
-    for (int k = 0; k < held; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0, 0, held);
 
     // Send the held slot's ramp anyway, then resume half a spacing after the release
     schedule(t0 + held * SP, held % NUM_TX, N, -1);
-    for (int k = held + 1; k < held + 5; k++) schedule(t0 + k * SP, k % NUM_TX, N, k);
+    schedule_slots(t0 + (held + 1) * SP, held + 1, 4);
     expect_cause[held] = GAP_MISSING;
     expect_err[ERR_MISSING] = 1;
     expect_err[ERR_EARLY] = 1;

@@ -203,6 +203,16 @@ module tb_regs #(
     return result;
   endfunction
 
+  // Start a read of ID in reset and leave it open after three cycles of access phase
+  task automatic read_id_in_reset();
+    psel  <= 1'b1;
+    paddr <= REG_ID;
+    step();
+    penable <= 1'b1;
+    step(3);
+    if (pready) fail("pready high during reset");
+  endtask
+
   // Watch pready, irq and the streams during reset
   always @(posedge clk) begin
     if (!rst_n && (pready || irq || evt_tvalid || spec_tvalid)) fail("output active during reset");
@@ -220,12 +230,7 @@ module tb_regs #(
     load_table();
 
     // Reset, with a read of ID held in its access phase through the release
-    psel  <= 1'b1;
-    paddr <= REG_ID;
-    step();
-    penable <= 1'b1;
-    step(3);
-    if (pready) fail("pready high during reset");
+    read_id_in_reset();
     rst_n <= 1'b1;
     step();
     if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== 32'd0)
@@ -238,12 +243,7 @@ module tb_regs #(
 
     // Reset again with the transfer given up before the release
     rst_n <= 1'b0;
-    psel  <= 1'b1;
-    paddr <= REG_ID;
-    step();
-    penable <= 1'b1;
-    step(3);
-    if (pready) fail("pready high during reset");
+    read_id_in_reset();
     psel    <= 1'b0;
     penable <= 1'b0;
     step();
