@@ -198,15 +198,13 @@ other kind is not excused.
        take such a rule: M12 by SymbiYosys on a miter in which lane b follows
        lane a, and M29 by the register correspondence of Yosys with the ramp
        spacing at least the tolerance plus 2 (``dv/mutants/README.rst``).
-   * - Line of mutant M01
-     - Weakness
-     - The mutant runner applies a row's fault to the nearest line that holds
-       its old text (``dv/mutants/mutants.py``). M01 was drawn on the reset
-       of the hop-power bank flags of ``brk_track``, listed at line 171. That
-       reset now lies at line 182, and the same text at line 166, the reset
-       of the tracker's run, decision and last-sample flags, is nearer, so
-       ``make mutants`` mutates line 166 and the bank reset is no longer
-       mutated. The row in ``dv/mutants/table.tsv`` must name line 182.
+   * - Reset of the tracker's run flags
+     - Test gap
+     - The reset of the run, decision and last-sample flags of ``brk_track``
+       (``rtl/brk_track.v``, the block above the hop-power bank flags) with
+       ``!rst_n && run_start`` for its condition survives
+       ``test-track_large``. It is not a drawn mutant, and no other test was
+       run against it.
    * - Shadow limit against long merges
      - Weakness
      - A shadowed slot dies after 8 DEATH shadowed runs, 64 at the reset DEATH
