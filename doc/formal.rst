@@ -269,14 +269,15 @@ Simulation
 ``dv/formal/brk_formal_sva.sv`` holds most of these properties as concurrent
 assertions and binds them into ``brk_event``, ``brk_regs``,
 ``brk_feat_stream``, ``brk_ingest`` and ``brk_bf``. It has neither the
-generation paths and renewed slots of ``event`` nor the held transfer of
-``regs``, and its ``f_pslverr_map`` still expects the address map in every
-access phase, so it would fire on a transfer held through a reset. The
-beamformer assertions hold over every sample of a test, beyond the bound of
-the proof. It also asserts the ingest timeline contract on the real
-timeline. ``make test-formal_sva_ingest`` runs the ingest unit test with the
-file added. To run the assertions in another test, add the file to its file
-list after the RTL.
+generation paths nor the renewed slots of ``event``. The beamformer
+assertions hold over every sample of a test, beyond the bound of the proof.
+It also asserts the ingest timeline contract on the real timeline.
+``make test-formal_sva_ingest`` runs the ingest unit test with the file
+added, and ``make test-formal_sva_regs-small`` and ``-large`` run the map,
+meet, start, stop-at, reset, reset-held and busy parts of the register tests
+of the specification with it, which reach the response map, transfers held
+through a reset and every load of the active set. To run the assertions in
+another test, add the file to its file list after the RTL.
 
 The ``stream`` word order and the ``stft`` bank properties are written again
 as concurrent assertions in the bound checkers ``rtl/brk_feat_checker.sv``

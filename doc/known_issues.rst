@@ -153,9 +153,8 @@ other kind is not excused.
      - A held window that opens after E(k) + TOL closes in the next cycle,
        and a strobe in its opening cycle lies in the window
        (``doc/interface.rst``, Below the minimum spacing, Queue limit). The
-       model refuses a case that places a strobe there, with a message from
-       ``dv/model/timeline.py`` that still calls the rule unspecified. No test
-       places one, so the RTL is not checked in that cycle.
+       model follows this rule, but no test places a strobe there, so the
+       RTL is not checked in that cycle.
    * - Hop without a pending-hop entry
      - Test gap
      - No test reaches a hop that finds both pending-hop entries taken. Its
@@ -182,10 +181,8 @@ other kind is not excused.
        table generation steps by one at most and that every decision carries
        the generation of the table in place. These contracts are checked in
        simulation only (``doc/formal.rst``, Contracts). The simulation copy of
-       the properties (``dv/formal/brk_formal_sva.sv``) would fire on a
-       transfer held through a reset (``doc/formal.rst``, Simulation). Only
-       ``test-formal_sva_ingest`` compiles it, and that test has no
-       ``brk_regs``.
+       the properties (``dv/formal/brk_formal_sva.sv``) lacks the generation
+       paths and renewed slots of the event proof.
    * - Restart timing in the model
      - Weakness
      - The model does not time ``STATUS.BUSY`` exactly, so it refuses a

@@ -264,9 +264,6 @@ The model fails, rather than guessing, in these cases:
   room for it and dropped when the lower bound does not, and the model fails
   otherwise. Stall windows with random backpressure are not modelled together
   with a stall until a cycle or a reset.
-* A strobe in the opening cycle of a held window that opens after
-  E(k) + TOL. The specification puts it in the window, but the model refuses
-  the case, with a message that calls the rule unspecified.
 
 The model does not produce cycle timing beyond T_end(h), the release time and
 the status sampling cycle, except in a paced case. Of the register reads it
@@ -312,7 +309,8 @@ the slots resolved and not yet issued and the slow-time samples resolved and
 not yet started in the beamformer, and it opens the window in the first cycle
 in which both counts are below their limits of eight and five, but not before
 the second cycle after a MISSING or WRONG_TX gap in the window before it.
-Re-anchoring is skipped in a cycle in which either count is at its limit.
+A window so held past E(k) + TOL is open in its opening cycle alone, and a
+strobe in that cycle lies in it. Re-anchoring is skipped in a cycle in which either count is at its limit.
 
 A paced case fails in the model when more than eight samples would wait for
 the beamformer, when 128 or more slow-time samples are issued and not yet

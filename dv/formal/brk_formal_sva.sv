@@ -121,7 +121,10 @@ module brk_regs_formal_sva #(
     input wire [         43:0] chirp_cfg,
     input wire [HOP_CFG_W-1:0] hop_cfg,
     input wire [         43:0] shadow_cc,
-    input wire [HOP_CFG_W-1:0] shadow_hc
+    input wire [HOP_CFG_W-1:0] shadow_hc,
+    input wire                 follow,
+    input wire [         43:0] shadow_cc_next,
+    input wire [HOP_CFG_W-1:0] shadow_hc_next
 );
 
   localparam [9:0] SLOTS = NUM_SLOTS[9:0];
@@ -130,7 +133,7 @@ module brk_regs_formal_sva #(
     input [9:0] word;
     begin
       mapped_word = (word <= 10'd2) || (word >= 10'd4 && word <= 10'd11) ||
-          (word >= 10'd16 && word < 10'd28) || (word >= 10'd64 && word <= 10'd77) ||
+          (word >= 10'd16 && word < 10'd28) || (word >= 10'd64 && word <= 10'd78) ||
           (word >= 10'd128 && word < 10'd128 + SLOTS) || (word >= 10'd192 && word < 10'd192 + SLOTS);
     end
   endfunction
@@ -139,15 +142,27 @@ module brk_regs_formal_sva #(
   assert property (@(posedge clk) pready == rst_n)
   else $error("pready %0d with rst_n %0d", pready, rst_n);
 
+  // Access phases whose setup phase came after the reset, and those held through it
+  reg  setup_reg;
+  wire fresh = rst_n && psel && penable && setup_reg;
+  wire held  = rst_n && psel && penable && !setup_reg;
+
+  always @(posedge clk) setup_reg <= rst_n && psel && !penable;
+
   f_pslverr_map :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable |-> pslverr == !mapped_word(paddr[11:2]))
-  else $error("pslverr %0d at address %03h", pslverr, paddr);
+      fresh |-> pslverr == !mapped_word(paddr[11:2]))
+  else $error("pslverr %0d at address %03h", $sampled(pslverr), $sampled(paddr));
+
+  f_held_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held |-> pslverr && prdata == 32'd0)
+  else $error("access phase held through the reset answered pslverr %0d data %h at %03h", $sampled(pslverr), $sampled(prdata), $sampled(paddr));
 
   f_unmapped_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && !pwrite && !mapped_word(paddr[11:2]) |-> prdata == 32'd0)
-  else $error("read of unmapped address %03h returned %h", paddr, prdata);
+  else $error("read of unmapped address %03h returned %h", $sampled(paddr), $sampled(prdata));
 
   f_pslverr_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> !pslverr)
@@ -158,9 +173,14 @@ module brk_regs_formal_sva #(
       $past(rst_n) |-> irq_status == (($past(irq_status) & ~$past(irq_clear)) | $past(irq_set)))
   else $error("IRQ_STATUS stepped to %h", irq_status);
 
+  f_active_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && follow |=> chirp_cfg == $past(shadow_cc_next) && hop_cfg == $past(shadow_hc_next))
+  else $error("active set does not follow the shadow set before the start");
+
   f_active_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !load && !start |=> $stable(chirp_cfg) && $stable(hop_cfg))
+      rst_n && !follow && !load && !start |=> $stable(chirp_cfg) && $stable(hop_cfg))
   else $error("active set changed outside a load cycle");
 
   f_start_load :
@@ -170,7 +190,7 @@ module brk_regs_formal_sva #(
 
   f_active_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load |=> chirp_cfg == $past(shadow_cc) && hop_cfg == $past(shadow_hc))
+      rst_n && !follow && load |=> chirp_cfg == $past(shadow_cc) && hop_cfg == $past(shadow_hc))
   else $error("active set not loaded from the shadow set");
 
 endmodule
@@ -195,7 +215,10 @@ bind brk_regs brk_regs_formal_sva #(
     .chirp_cfg (chirp_cfg),
     .hop_cfg   (hop_cfg),
     .shadow_cc (shadow_cc_reg),
-    .shadow_hc (shadow_hc_reg)
+    .shadow_hc (shadow_hc_reg),
+    .follow    (track_shadow),
+    .shadow_cc_next(shadow_cc_next),
+    .shadow_hc_next(shadow_hc_next)
 );
 
 // Check the spectrogram column FIFO

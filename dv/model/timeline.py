@@ -154,10 +154,9 @@ class Timeline:
         if self.acq is not None:
             self._cut_short(cycle)
         k = self.k_next
-        if self.open_at is not None and cycle > self.e_next + self.tol_next:
-            raise ModelError(f"strobe at cycle {cycle} in the only cycle of slot {k}'s held window, "
-                             f"after E(k) + TOL: whether it lies in the window is not specified")
-        if self.open_at is not None and abs(cycle - self.e_next) <= self.tol_next:
+        # A held window that opens after E(k) + TOL has its opening cycle alone
+        late_held = self.open_at is not None and cycle > self.e_next + self.tol_next
+        if late_held or (self.open_at is not None and abs(cycle - self.e_next) <= self.tol_next):
             if tx == k % self.build.num_tx:
                 self._accept(k, cycle)
             else:
