@@ -199,9 +199,21 @@ other kind is not excused.
      - Test gap
      - The reset of the run, decision and last-sample flags of ``brk_track``
        (``rtl/brk_track.v``, the block above the hop-power bank flags) with
-       ``!rst_n && run_start`` for its condition survives
-       ``test-track_large``. It is not a drawn mutant, and no other test was
-       run against it.
+       ``!rst_n && run_start`` for its condition passes ``test-track_small``,
+       ``test-track_large``, ``test-top-small-stress-runs``,
+       ``test-top-large-stress-runs`` and ``test-top-small-static-x`` at
+       seed 1. The two stress cases are the only top-level cases that stop
+       and restart a run with ``TRACK_EN`` set, and no top-level reset case
+       sets it. Each flag is loaded at every hop-end event and read only
+       after one in the same run. The decision flag is read in the Decide
+       phase, the last-sample flag through the angle start, which waits for
+       the hop's detector, and the run flag at the hop's last sample. A run
+       starts only with ``STATUS.BUSY`` low, and the last sample of a hop
+       reaches the tracker well after its hop-end event (the specification,
+       Run control and Below the minimum spacing). A value left from before
+       a reset or a run start is therefore never read, and no stimulus within
+       these rules shows the fault at the ports. This was found by reading
+       the RTL, and no proof covers it. It is not a drawn mutant.
    * - Shadow limit against long merges
      - Weakness
      - A shadowed slot dies after 8 DEATH shadowed runs, 64 at the reset DEATH
