@@ -148,13 +148,6 @@ other kind is not excused.
        No model case does, and the register cases
        (``test-regs-spec-w1c-small``, ``test-regs-spec-w1c-large``) check the
        rule from the ports.
-   * - Strobe in the only cycle of a late held window
-     - Test gap
-     - A held window that opens after E(k) + TOL closes in the next cycle,
-       and a strobe in its opening cycle lies in the window
-       (``doc/interface.rst``, Below the minimum spacing, Queue limit). The
-       model follows this rule, but no test places a strobe there, so the
-       RTL is not checked in that cycle.
    * - Hop without a pending-hop entry
      - Test gap
      - No test reaches a hop that finds both pending-hop entries taken. Its
@@ -267,7 +260,7 @@ other kind is not excused.
        integration). From the measured CPU times the same run would take
        about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its
        coverage run and the equivalence proof of mutant M33 each take 17 to 21
-       minutes on any number of cores. That run had 172 tests, and 185 are
+       minutes on any number of cores. That run had 172 tests, and 189 are
        registered now.
    * - ``test-top-trk-small-cross-breathing``
      - Failing test

@@ -714,9 +714,10 @@ hop does.
 Timeline cases
 ~~~~~~~~~~~~~~
 
-These tests take three timeline rules to the top level: a TX sequence that
-restarts on the ramp grid, the widest ramp spacing, and windows held back so
-that the beamformer's queue never overflows. ``dv/tests/make_timeline_cases.py``
+These tests take four timeline rules to the top level: a TX sequence that
+restarts on the ramp grid, the widest ramp spacing, windows held back so that
+the beamformer's queue never overflows, and a strobe in the only cycle of a
+held window that opens late. ``dv/tests/make_timeline_cases.py``
 writes their case files, and ``dv/tb/timeline.mk`` registers them. Every
 output is compared with the model, and the cases below the minimum spacing
 run it paced.
@@ -770,6 +771,17 @@ the large build.
      - 31,968 and 40,464
      - The same gaps, with the run stopped 6,000 cycles after the anchor.
        BUSY falls within the bound and a new start raises RUNNING.
+   * - ``top-small-late-window``, ``top-large-late-window``
+     - 2 and 1
+     - 29,504 and 40,700
+     - The same gaps, with single ramps moved onto the opening cycles of held
+       windows that open after E(k) + TOL, taken from the paced model.
+       Strobes with the slot's TX index (six small, five large) are accepted
+       and cut short by the next window. Strobes with the other TX index (one
+       small, three large) make WRONG_TX gaps. In the large build three of
+       these strobes fall in TX1 windows that open two cycles after a gap. A
+       strobe in the cycle before an opening and one in the cycle after it
+       are EARLY.
 
 Stress cases
 ~~~~~~~~~~~~

@@ -1,8 +1,9 @@
-# Timeline cases: TX restart on the grid, the widest spacing and windows held for the beamformer queue
+# Timeline cases: TX restart on the grid, the widest spacing, windows held for the beamformer queue
+# and strobes in the opening cycle of a late held window
 # (dv/tests/make_timeline_cases.py writes them)
 
-TIMELINE_SMALL := small_long_spacing small_bf_overflow small_bf_overflow_stop
-TIMELINE_LARGE := large_tx_restart large_bf_overflow large_bf_overflow_stop
+TIMELINE_SMALL := small_long_spacing small_bf_overflow small_bf_overflow_stop small_late_window
+TIMELINE_LARGE := large_tx_restart large_bf_overflow large_bf_overflow_stop large_late_window
 
 $(foreach case,$(TIMELINE_SMALL),$(eval $(call TOP_TEST,$(case),small)))
 $(foreach case,$(TIMELINE_LARGE),$(eval $(call TOP_TEST,$(case),large)))

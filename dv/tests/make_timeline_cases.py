@@ -17,6 +17,22 @@ RAMPS_PER_HOP = {"small": 16, "large": 32}
 MIN_SPACING = {"small": 1920, "large": 2761}
 FIRST_STROBE = 64
 
+# Strobes of the late-window cases as (cycle, TX index, sample sets). Each cycle
+# is the opening cycle of a held window after E(k) + TOL in the paced model's
+# timeline of the strobes before it, or one cycle before or after such an
+# opening for an EARLY strobe. A change to the stimulus before a strobe moves
+# the openings after it, so the cycles must be taken from the model again.
+LATE_STROBES = {
+    "small": [(855, 0, 32), (1060, 0, 0), (1061, 0, 32), (1267, 0, 32), (1473, 1, 0),
+              (1576, 0, 32), (2507, 0, 32), (2714, 0, 0), (2816, 0, 32)],
+    "large": [(1333, 0, 32), (1932, 1, 0), (1934, 1, 32), (2531, 0, 0), (3129, 0, 0),
+              (3130, 0, 32), (3732, 1, 32), (4329, 1, 0), (4930, 0, 0), (5526, 0, 32)],
+}
+LATE_HOPS = {"small": 2, "large": 1}
+
+# Stop after the last hop's end and before the next window opens
+LATE_END = {"small": 3600, "large": 6300}
+
 WALKER = with_earlier_breathing(
     {"name": "resident", "position": [0.3, 2.2], "heading": 60,
      "activities": [{"kind": "walk", "start": 0.0, "duration": 2.0, "speed": 0.9}]})
@@ -96,10 +112,33 @@ def bf_overflow_stop(build):
     return case
 
 
+def late_window(build):
+    """Gaps every 60 cycles, with strobes placed on the opening cycles of late held windows."""
+    ramps = RAMPS_PER_HOP[build]
+    hops = LATE_HOPS[build]
+    case = gap_phase(build, 85, hops, hops * ramps - 1)
+    num_tx = ramps // 16
+
+    # Move one ramp onto each strobe cycle and leave out the ramps after the last
+    faults = []
+    strobes = LATE_STROBES[build]
+    for ramp, (cycle, tx, keep) in enumerate(strobes, start=1):
+        faults.append({"type": "early", "ramp": ramp, "by": FIRST_STROBE + 60 * ramp - cycle})
+        if tx != ramp % num_tx:
+            faults.append({"type": "wrong_tx", "ramp": ramp})
+        faults.append({"type": "cut_short", "ramp": ramp, "keep": keep})
+    faults.append({"type": "stop", "ramp": len(strobes), "keep": strobes[-1][2],
+                   "count": hops * ramps - len(strobes)})
+    case["faults"] = faults
+    case["end"] = LATE_END[build]
+    return case
+
+
 CASE_MAKERS = {}
 for build in ("small", "large"):
     CASE_MAKERS[f"{build}_bf_overflow"] = (lambda b: lambda: bf_overflow(b))(build)
     CASE_MAKERS[f"{build}_bf_overflow_stop"] = (lambda b: lambda: bf_overflow_stop(b))(build)
+    CASE_MAKERS[f"{build}_late_window"] = (lambda b: lambda: late_window(b))(build)
 CASE_MAKERS["large_tx_restart"] = lambda: tx_restart("large")
 CASE_MAKERS["small_long_spacing"] = lambda: long_spacing("small")
 
