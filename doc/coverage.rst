@@ -102,14 +102,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``574cc6d``. All 113 coverage runs passed (eight at a time on
-a shared machine). The later complete ``.ci/run`` of ``doc/verification.rst``
-(Continuous integration), still before commit ``d68c101``, passed all 123
-coverage runs, and its per-file figures were not kept. Since commit
-``d68c101``, ``brk_ingest`` with its timeline, ``brk_bf_queue``,
-``brk_event`` (with the new ``brk_event_state.v``), ``brk_track`` and
-``brk_regs`` have changed, as have the exclusions and the cases, and no whole
-coverage run of them is recorded.
+clone of commit ``4d8b10d``, whose RTL is that of this release. All 134
+coverage runs passed, and the report passed: both builds and their merge meet
+the goal, and every cover point of the test plan and every cover property
+was hit.
 
 .. list-table::
    :header-rows: 1
@@ -118,14 +114,14 @@ coverage run of them is recorded.
      - Lines
      - Branches
    * - Small
-     - 2464 of 2467 (99.9%)
-     - 2082 of 2094 (99.4%)
+     - 2492 of 2495 (99.9%)
+     - 2121 of 2135 (99.3%)
    * - Large
-     - 2845 of 2906 (97.9%)
-     - 2497 of 2560 (97.5%)
+     - 2882 of 2934 (98.2%)
+     - 2546 of 2602 (97.8%)
    * - Both builds merged
-     - 3122 of 3183 (98.1%)
-     - 2778 of 2841 (97.8%)
+     - 3159 of 3211 (98.4%)
+     - 2826 of 2882 (98.1%)
 
 Every file is at 100% except these:
 
@@ -138,21 +134,23 @@ Every file is at 100% except these:
      - What is missed
    * - ``brk_rom_corr.v``
      - not in the build
-     - 56.1%, 54.7%
+     - 62.9%, 61.7%
      - The TX1 correction of most of the 128 centroid values. The runs
        return only the centroids of their own scenes.
    * - ``brk_regs.v``
-     - 97.8%, 95.2%
-     - 97.8%, 95.2%
-     - A few register reads and byte-strobe arms. The register tests of
-       ``dv/unit/regs`` do not run in Verilator, and the top-level testbench
-       reads only some registers.
+     - 97.8%, 93.1%
+     - 97.8%, 93.1%
+     - Reads of ``BUILD``, ``VERSION`` and ``HOP`` and a few byte-strobe
+       arms. The register tests of ``dv/unit/regs`` do not run in Verilator,
+       and the top-level testbench reads only some registers.
+   * - ``brk_ingest_timeline.v``
+     - 100%, 98.0%
+     - 100%, 98.8%
+     - A re-anchoring run that reaches its saturated length of 15 strobes
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
-(``c_irq``). The report of that run did not check the goal or the cover
-points, and the whole ``make coverage`` has not been run since it does (see
-Known issues).
+(``c_irq``).
 
 Coverage cases
 --------------

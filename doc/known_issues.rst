@@ -284,22 +284,3 @@ other kind is not excused.
        not followed by one live slot. The inbound walker keeps slot 1 at
        every hop. This is the tracker's behaviour on the changed breathing,
        and its cause has not been analysed beyond that.
-   * - Coverage goal and cover points on the whole suite
-     - Missed target
-     - The coverage report fails below 90% of the lines or branches of either
-       build or of both merged, on a cover point without hits and on a stale
-       exclusion. The whole ``make coverage`` has not been run with these
-       checks. The last whole runs met the goal in both builds on RTL older
-       than commit ``d68c101`` (``doc/coverage.rst``, Results). A run on seven
-       top-level tests (``top-small-backpressure``, ``top-small-faults``,
-       ``top-small-close-fall``, ``top-small-fall-forward``,
-       ``top-small-late``, ``top-large-pair-gap``, ``top-large-overrun``)
-       failed as it must: 93.5% and 89.6% small, 87.4% and 84.1% large, and no
-       hit for ``chirp cause 5`` or ``valid column streamed``. Every other
-       listed point and the three cover properties were hit. In that run the
-       testbench counted ``valid column streamed`` on the beat of the hop
-       number. It now counts it on the beat that carries the valid flag, and
-       no coverage run with that count is recorded. Cause 5 is a REANCHOR gap,
-       which only the large build makes, and the test plan names
-       ``top-cov-large-timeline`` for it, the one case that hits it (once).
-       The whole run therefore depends on that case for this point.
