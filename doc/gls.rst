@@ -88,17 +88,12 @@ fails unless the summary line reports every output known.
 Results
 -------
 
-The RTL changed between the runs, so each row names the netlist it ran on by
-its size. The last two rows are the netlists of the RTL of commit
-``d4d0f8e``, the last on which the gate-level runs were made, with 2 ``fakeram_256x64``, 28 ``fakeregfile_128x64`` and 1
-``fakeregfile_64x64`` macros in the small build and 4, 84 and 1 in the large
-build. Every netlist of the small build had 2 ``fakeram_256x64`` and 26
-``fakeregfile_128x64`` macros, and the netlist of 183,413 cells also has the
-``fakeregfile_64x64`` of the record FIFO. The netlist of the large build had
-4 ``fakeram_256x64``, 82 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``
-macros. Run times are for the simulation alone on a
-shared eight-core machine, and they vary with its load. Synthesis, when it is
-needed, adds about a minute.
+Both runs were made on the RTL of this release (the netlists of commit
+``4d8b10d``), synthesized by the target. The small netlist holds 4
+``fakeram7_256x34``, 6 ``fakeram_256x64``, 14 ``fakeregfile_128x64`` and 1
+``fakeregfile_64x64`` macros, and the large one 16, 14, 32 and 1. Run times
+are for the simulation alone on a shared eight-core machine, and they vary
+with its load.
 
 .. list-table::
    :header-rows: 1
@@ -108,46 +103,24 @@ needed, adds about a minute.
      - Compared on the ports
      - Result
      - Simulation time
-   * - ``small_reset`` (default)
-     - 178,915 and 51,133
-     - 2 records, 1 column, status, decision latency of 1 hop
+     - Measured by
+   * - ``small_reset``
+     - 203,532 and 51,243
+     - 2 records, 1 column, status, decision latency of 1 hop (2,432
+       cycles)
      - PASS
-     - 151 s
-   * - ``small_reset`` (default)
-     - 177,627 and 50,439
-     - As above
-     - PASS
-     - 81 s
-   * - ``small_reset`` (default)
-     - 183,413 and 47,427
-     - As above
-     - PASS
-     - 357 s
-   * - ``small_faults``
-     - 178,087 and 50,757
-     - 8 records, 4 columns, status (``ERR_STATUS`` 0x2F, ``IRQ_STATUS``
-       0x9), decision latency of 4 hops
-     - PASS
-     - 168 s
-   * - ``large_pair_gap`` (default of the large build)
-     - 239,636 and 57,055
+     - 692 s
+     - ``make gls-small``
+   * - ``large_pair_gap``
+     - 245,951 and 60,279
      - 24 records, 6 columns, status, decision latency of 3 hops (5,120
        cycles)
      - PASS
-     - 862 s
-   * - ``small_reset`` (default)
-     - 198,204 and 50,668
-     - As above
-     - PASS
-     - 290 s
-   * - ``large_pair_gap`` (default of the large build)
-     - 240,982 and 59,623
-     - As above
-     - PASS
-     - 331 s
+     - 326 s
+     - ``make gls-large``
 
-In every run the seven control outputs were known from the first reset edge
-on and never unknown in a cycle out of reset (114,364 cycles for
-``small_reset`` across both of its resets, 114,384 in the run on 183,413
-cells, 157,005 for ``small_faults`` and 293,802 for ``large_pair_gap``). The ``ID`` read in the first cycle after the mid-run reset
-of ``small_reset`` returned the ID value on the netlist.
+In both runs the seven control outputs were known from the first reset edge
+on and never unknown in a cycle out of reset (114,384 cycles for
+``small_reset`` across both of its resets and 293,802 for
+``large_pair_gap``). The ``ID`` read in the first cycle after the mid-run
+reset of ``small_reset`` returned the ID value on the netlist.
