@@ -18,6 +18,9 @@ def read_log(log):
     if len(found) != 1:
         sys.exit(f"{log}: expected one cell summary, found {len(found)}")
     cells, registers, area = found[0]
+    # Count the macros of the whole hierarchy once, where the log also lists each module
+    if "=== design hierarchy ===" in text:
+        text = text.split("=== design hierarchy ===", 1)[1]
     macros = {}
     for line in text.splitlines():
         match = MACRO.match(line)
