@@ -192,12 +192,11 @@ Joined timing
 
 Each layout is timed against the port budgets of the constraints, so a path
 that crosses a unit boundary through logic on both sides is only covered by
-those budgets. The run start is such a path. The APB select and enable reach
-``run_start`` through the write decode of ``brk_regs``, ``brk_ingest`` passes
-it on as ``hop_evt_valid`` and selects ``hop_evt_cfg`` with it, and
-``brk_track`` loads its start state from both. ``pipeline_busy``, the OR of
-the units' busy flags in ``brk_rsp``, feeds the same start. The budgets let
-the three units take 1,226, 826 and 1,226 ps of a path that has 1,626 ps, so
+those budgets. ``run_start`` is such a path. The APB select and enable and
+``pipeline_busy``, the OR of the units' busy flags in ``brk_rsp``, reach it
+through the start decode of ``brk_regs``, and every unit loads its start state
+from it in the same cycle. Each unit on such a path may spend 1,226 ps of
+the 1,626 ps, because its budget counts only 400 ps for the other side, so
 every unit can meet timing while the joined block fails.
 
 ``make pnr-join BUILD=small`` times every path of the block on the routed
@@ -258,20 +257,21 @@ The layout figures cover these paths:
 Results
 -------
 
-The figures below were taken with ``make pnr-unit`` for each unit and printed
-by ``make pnr-report``. Slack is in ps. DRC is the router's count of
-violations left.
+Every layout below was made by one ``make pnr`` on the RTL of this release
+(commit ``4d8b10d``), run as ``make pnr BUILDS=small`` and ``make pnr
+BUILDS=large`` side by side with ``PNR_JOBS=2 PNR_CORES=2`` on a shared
+eight-core machine, and the tables were printed by ``make pnr-report``. The
+whole run, synthesis, the equivalence checks and the joined timing included,
+took 52 minutes. Slack is in ps. DRC is the router's count of violations
+left. Every layout routes every net with no violation, meets setup and hold
+at both corners against its port budgets, and is proved equal to its RTL.
+Most of the cells that layout adds are hold buffers.
 
 Small build
 ~~~~~~~~~~~
 
-The small build was laid out with ``make pnr-unit UNIT=<unit> BUILD=small
-PNR_CORES=2 SYNTH_THREADS=2`` on the shared eight-core machine, two units at
-a time, on the RTL of commit ``d68c101``. A unit took 7 to 50 minutes with
-synthesis and the equivalence check. ``brk_track`` is laid out in three
-pieces, because its angle piece stays under 40,000 cells after synthesis and
-needs no split of its own. Most of the cells that layout adds are hold
-buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
+``brk_track`` is laid out in three pieces, because its angle piece stays
+under 40,000 cells after synthesis and needs no split of its own.
 
 .. list-table::
    :header-rows: 1
@@ -289,14 +289,14 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 16,677
+     - 18,041
      - 2
-     - 3,328
-     - 55.6
-     - +65.4
-     - +100.6
-     - +470.0
-     - +24.7
+     - 3,493
+     - 55.3
+     - +120.8
+     - +103.5
+     - +525.2
+     - +22.4
      - 0
      - 0
      - proved
@@ -337,50 +337,50 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - 0
      - proved
    * - ``brk_track: brk_track_rest``
-     - 5,481
+     - 5,700
      - 0
-     - 590
-     - 66.1
-     - +79.2
-     - +58.2
-     - +643.5
-     - +29.6
+     - 603
+     - 66.7
+     - +158.4
+     - +58.3
+     - +569.0
+     - +29.8
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_angle``
-     - 69,220
+     - 69,213
      - 0
      - 8,749
      - 64.8
-     - +21.7
-     - +86.7
-     - +662.6
-     - +21.2
+     - +22.4
+     - +87.0
+     - +663.3
+     - +20.6
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_cfar``
-     - 42,737
+     - 41,951
      - 0
-     - 5,495
-     - 60.8
-     - +67.3
-     - +94.7
-     - +699.0
-     - +24.4
+     - 5,444
+     - 60.1
+     - +91.0
+     - +90.6
+     - +723.3
+     - +25.5
      - 0
      - 0
      - proved
    * - ``brk_bf``
-     - 19,401
+     - 19,037
      - 2
-     - 2,899
-     - 53.5
-     - +327.3
-     - +63.8
-     - +808.6
-     - +25.2
+     - 2,862
+     - 53.7
+     - +365.8
+     - +60.5
+     - +632.1
+     - +23.9
      - 0
      - 0
      - proved
@@ -421,90 +421,32 @@ buffers (29,120 of the 69,220 cells of ``brk_track_angle``).
      - 0
      - proved
    * - ``brk_event``
-     - 12,513
+     - 12,300
      - 1
-     - 1,818
-     - 67.5
-     - +552.1
-     - +75.1
-     - +784.4
-     - +22.9
+     - 1,775
+     - 67.9
+     - +378.3
+     - +81.7
+     - +617.5
+     - +21.9
      - 0
      - 0
      - proved
    * - ``brk_regs``
-     - 6,527
+     - 6,648
      - 0
-     - 748
-     - 61.1
-     - +466.4
-     - +101.3
-     - +656.6
-     - +29.0
+     - 761
+     - 60.6
+     - +443.2
+     - +79.8
+     - +679.3
+     - +28.9
      - 0
      - 0
      - proved
 
-Joined timing
-~~~~~~~~~~~~~
-
-The routed units of the small build in the table above were timed together
-with ``make pnr-join BUILD=small``, which took 81 seconds with the synthesis
-of the top already in place. Slack is in ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Paths
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-   * - All
-     - -1,417.9
-     - +39.8
-     - +183.6
-     - +21.3
-   * - Crossing a unit boundary
-     - -1,417.9
-     - +74.7
-     - +183.6
-     - +36.4
-   * - All, pins alone on the nets between layouts
-     - -869.1
-     -
-     - +318.0
-     -
-
-The joined block misses setup at the slow corner. The worst path starts at a
-busy register of ``brk_track_angle``, passes the OR of the busy flags in
-``brk_track`` and ``pipeline_busy`` in the top, the start decode of
-``brk_regs``, ``run_start`` into ``brk_ingest`` and its hop event, and ends in
-the start state of ``brk_track`` (``g_slot[1].range_reg``). It crosses five
-layout boundaries, and six hold buffers at the input of ``brk_ingest`` and
-four at the input of ``brk_track`` lie on it. The capture clock of the
-``brk_track`` rest arrives 96 ps before the launch clock of
-``brk_track_angle``. The next paths end in the band and floor registers of
-``brk_feat`` through the same start. The large build has not been joined.
-
 Large build
 ~~~~~~~~~~~
-
-Every unit of the large build was laid out with ``make pnr-unit
-UNIT=<unit> BUILD=large PNR_CORES=2``, one layout at a time on the shared
-eight-core machine, on the RTL of commit ``574cc6d``. Synthesis and layout
-took 5 to 28 minutes a unit, and an equivalence check 1 to 17 minutes. The
-pieces of ``brk_rfft`` and ``brk_track`` were laid out before
-``pnr/join_pieces.py`` joined them. Their equivalence was run again with
-``make pnr-unit PNR_REDO=``, which lays out no piece, and synthesis gave the
-same pieces byte for byte. The RAM wrappers were then changed to read zeros
-past their last row (commit ``d4d0f8e``). Synthesis of that RTL gives every
-other unit and piece of the large build the same netlist byte for byte, so
-only ``brk_stft`` was laid out again, with ``make pnr-unit UNIT=brk_stft
-BUILD=large PNR_CORES=3`` and the rest at 30% utilization. ``brk_clutter`` was
-laid out on the RTL of commit ``523fc96`` with ``make pnr-unit
-UNIT=brk_clutter BUILD=large PNR_CORES=2``, in 15 minutes with synthesis and
-the equivalence check, its 26 macros in seven columns.
 
 .. list-table::
    :header-rows: 1
@@ -522,14 +464,14 @@ the equivalence check, its 26 macros in seven columns.
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 20,287
+     - 21,885
      - 4
-     - 5,126
-     - 54.1
-     - +175.9
-     - +95.3
-     - +520.2
-     - +24.1
+     - 5,333
+     - 54.0
+     - +57.9
+     - +88.2
+     - +465.5
+     - +15.4
      - 0
      - 0
      - proved
@@ -569,39 +511,27 @@ the equivalence check, its 26 macros in seven columns.
      - 0
      - 0
      - proved
-   * - ``brk_event``
-     - 25,215
-     - 1
-     - 3,373
-     - 64.3
-     - +516.1
-     - +97.1
-     - +689.0
-     - +21.9
-     - 0
-     - 0
-     - proved
    * - ``brk_track: brk_track_rest``
-     - 12,105
+     - 13,413
      - 0
-     - 1,378
-     - 64.2
-     - +126.6
-     - +61.3
-     - +609.5
-     - +27.6
+     - 1,508
+     - 66.5
+     - +153.7
+     - +58.5
+     - +592.1
+     - +28.6
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_angle_rest``
-     - 56,214
+     - 55,971
      - 0
-     - 7,005
-     - 63.4
-     - +14.3
-     - +86.4
-     - +659.0
-     - +25.5
+     - 6,979
+     - 63.2
+     - +20.8
+     - +86.6
+     - +666.0
+     - +26.9
      - 0
      - 0
      - proved
@@ -618,26 +548,26 @@ the equivalence check, its 26 macros in seven columns.
      - 0
      - proved
    * - ``brk_track: brk_track_cfar``
-     - 41,580
+     - 42,218
      - 0
-     - 5,416
-     - 59.5
-     - +104.0
-     - +101.7
-     - +721.8
-     - +24.7
+     - 5,494
+     - 60.0
+     - +92.9
+     - +102.5
+     - +711.2
+     - +25.8
      - 0
      - 0
      - proved
    * - ``brk_bf``
-     - 34,367
+     - 32,390
      - 8
-     - 6,231
-     - 53.8
-     - +63.5
-     - +57.9
-     - +701.1
-     - +26.2
+     - 6,077
+     - 52.7
+     - +275.0
+     - +81.8
+     - +737.3
+     - +23.1
      - 0
      - 0
      - proved
@@ -677,15 +607,94 @@ the equivalence check, its 26 macros in seven columns.
      - 0
      - 0
      - proved
-   * - ``brk_regs``
-     - 8,381
-     - 0
-     - 959
-     - 59.7
-     - +493.0
-     - +103.9
-     - +678.4
-     - +28.8
+   * - ``brk_event``
+     - 25,007
+     - 1
+     - 3,292
+     - 64.2
+     - +324.8
+     - +86.9
+     - +592.2
+     - +24.2
      - 0
      - 0
      - proved
+   * - ``brk_regs``
+     - 8,106
+     - 0
+     - 932
+     - 61.2
+     - +451.0
+     - +91.9
+     - +644.4
+     - +29.1
+     - 0
+     - 0
+     - proved
+
+Joined timing
+~~~~~~~~~~~~~
+
+The routed units of each build in the tables above were timed together with
+``make pnr-join``. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Paths
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - Small
+     - All
+     - -1,224.9
+     - +39.8
+     - +315.2
+     - +20.5
+   * - Small
+     - Crossing a unit boundary
+     - -1,224.9
+     - +109.3
+     - +315.2
+     - +39.0
+   * - Small
+     - All, pins alone on the nets between layouts
+     - -526.4
+     -
+     - +517.0
+     -
+   * - Large
+     - All
+     - -1,314.4
+     - +47.7
+     - +248.8
+     - +15.3
+   * - Large
+     - Crossing a unit boundary
+     - -1,314.4
+     - +130.2
+     - +248.8
+     - +46.1
+   * - Large
+     - All, pins alone on the nets between layouts
+     - -724.9
+     -
+     - +475.3
+     -
+
+Hold is met at both corners and setup at the fast corner, but the joined
+block misses setup at the slow corner in both builds
+(``doc/known_issues.rst``). In both the worst path starts at the hop-event
+register of ``brk_ingest``, which sets ``busy`` of ``brk_track`` in the same
+cycle. From there it runs through ``pipeline_busy`` in the top and the start
+decode of ``brk_regs`` to ``run_start``, back into ``brk_ingest``, whose
+``cfg_load`` follows ``run_start`` in the same cycle, and ends in the active
+set of ``brk_regs``. It crosses five layout boundaries, and the hold buffers
+that each layout put at its inputs against the 20 ps hold budget lie on it at
+every input: four to seven at each. A one-off timing of the small build's
+joined netlist with the paths through ``run_start`` and ``pipeline_busy``
+taken out still failed, on the hop event through the ``brk_track`` rest into
+``brk_track_cfar`` and on the status bits of ``s_apb_prdata``, so registering
+the start alone does not close the block.

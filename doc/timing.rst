@@ -40,93 +40,59 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 206,473
-     - 244,729
+     - 203,532
+     - 245,951
    * - Registers
-     - 51,090
-     - 60,075
+     - 51,243
+     - 60,279
    * - Area in um^2, macros included
-     - 40,836
-     - 61,432
+     - 40,474
+     - 61,504
    * - Macros
      - 25 (6 x 256x64 and 4 x 256x34 RAM, 14 x 128x64 and 1 x 64x64
        register files)
      - 63 (14 x 256x64 and 16 x 256x34 RAM, 32 x 128x64 and 1 x 64x64
        register files)
    * - Shortest period by the layout estimate
-     - 970 ps
-     - 1,065 ps
+     - 1,039 ps
+     - 1,042 ps
    * - Worst setup slack at 1,666 ps
-     - +364 ps
-     - +166 ps
+     - +342 ps
+     - +340 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
 
-The chirp latency is 1,062 cycles in the small build and 2,093 in the large
+The figures are those of the RTL of this release (commit ``4d8b10d``). The
+chirp latency is 1,062 cycles in the small build and 2,093 in the large
 one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
 ``make test-top-large-eight-slots``.
 
 Worst paths
 -----------
 
-The worst paths start at the port budgets. A write of 0 to ``CTRL.ENABLE``
-in the start cycle cancels the run start, so the address and write decode of
-``brk_regs`` gates ``run_start`` in the same cycle, and ``run_start`` loads
-the start state of every unit. On the RTL of commit ``d4d0f8e``, before the
-clutter stores moved to one-port RAM and before the run-start change below,
-the worst endpoint of both builds was the timeline age of ``brk_ingest`` on
-that path (+89 ps in the small build, +252 ps in the large one), and in the
-large build the hop-end capture from ``adc_tx_index`` into the per-hop
-settings of ``brk_track`` followed at +252 ps.
+The worst paths start at the port budgets of the APB inputs. In the small
+build the worst endpoint is the active set of ``brk_regs``, which follows the
+shadow set while a start is pending and so is reached from ``s_apb_paddr``
+through the shadow write. In the large build it is the swing history of
+``brk_feat``, reached from ``s_apb_psel`` through the start decode of
+``brk_regs`` and ``run_start``, which clears the history.
 
-A start that waits for ``BUSY`` takes effect in the cycle in which
-``pipeline_busy`` falls, so the OR of the units' busy flags reaches
-``run_start`` in that cycle as well, next to the write of 0 that can cancel
-it. It also reaches the RUNNING and START_PENDING bits of ``s_apb_prdata``
-and the load enable of the active set. The selection of ``CTRL`` for a write
-is registered in the setup phase, which takes the address compare off
-``run_start``. The Results table was measured with this change, on the
-RTL of this release. Both builds were also synthesized from the tree just
-before the change, as below.
-With the change, the worst endpoint of the small build is the active set of
-``brk_regs``, reached from the APB address through the shadow write, and that
-of the large build is the phase of ``brk_track``, reached from ``s_apb_psel``
-through ``run_start``. ``make synth-unit UNIT=brk_regs BUILD=small`` gives
-``run_start`` as the worst endpoint of the unit at +705 ps, with the port
-budgets standing in for the units on ``pipeline_busy``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Small, before
-     - Small, with it
-     - Large, before
-     - Large, with it
-   * - Shortest period by the layout estimate
-     - 991 ps
-     - 970 ps
-     - 1,089 ps
-     - 1,065 ps
-   * - Worst setup slack at 1,666 ps
-     - +316 ps
-     - +364 ps
-     - +91 ps
-     - +166 ps
-   * - Measured by
-     - ``make synth-small``
-     - ``make synth-small``
-     - ``make synth-large``
-     - ``make synth-large``
+A write of 0 to ``CTRL.ENABLE`` in the start cycle cancels the run start, and
+a start that waits for ``BUSY`` takes effect in the cycle in which
+``pipeline_busy`` falls. Both therefore reach ``run_start`` in one cycle, and
+``run_start`` loads the start state of every unit. The selection of ``CTRL``
+for a write is registered in the setup phase, which keeps the address compare
+off ``run_start``, and the hop events leave ``brk_ingest`` from registers
+(``doc/design.rst``), so that ``run_start`` is the one signal that crosses
+units in the same cycle as its cause.
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
-from a register, and that path is no longer among the worst. The background
-addresses of ``brk_clutter`` are kept in registers apart from the pipeline
-tags that hold the same values, because synthesis would otherwise join them
-and load the tag registers with the macro pins. Neither change moves a cycle
-at the ports.
+from a register. The background addresses of ``brk_clutter`` are kept in
+registers apart from the pipeline tags that hold the same values, because
+synthesis would otherwise join them and load the tag registers with the macro
+pins. Neither choice moves a cycle at the ports.
 
 Paths across units
 ------------------
@@ -134,24 +100,20 @@ Paths across units
 Synthesis of a build optimizes the flattened design across the ports of its
 units, while each unit is laid out on its own netlist against 400 ps port
 budgets. The figures above therefore do not hold for the paths that cross a
-unit boundary in the layout, above all the run start from the APB ports and
-from ``pipeline_busy`` through ``brk_regs`` and ``brk_ingest`` into
-``brk_track``. Those paths are timed on the routed units by ``make pnr-join``
-(``doc/layout.rst``, Joined timing).
+unit boundary in the layout, above all ``run_start`` from the APB ports and
+from ``pipeline_busy`` through ``brk_regs`` into every unit. Those paths are
+timed on the routed units by ``make pnr-join`` (``doc/layout.rst``, Joined
+timing).
 
 Registers by unit
 -----------------
 
-Each unit was synthesized apart with ``make synth-units BUILD=small`` and
-``make synth-units BUILD=large``, which run ``make synth-unit`` for every unit
-and print the table below (``build/synth/units-<build>.txt``). The
-``brk_stft`` row was measured again with ``make synth-unit UNIT=brk_stft`` in
-both builds after the RAM wrappers were made to read zeros past their last
-row, the only change since that run, which alters no other unit's netlist.
-The ``brk_clutter`` row was measured with ``make synth-unit UNIT=brk_clutter``
-in both builds, as ``make pnr-unit`` runs it, after its stores moved to
-one-port RAM. A unit built apart is not optimized across
-its ports, so the sums are a little above the figures of the whole build.
+Each unit was synthesized apart as ``make pnr-unit`` runs it, with the
+submodules of its pieces kept (``doc/layout.rst``), and
+``tools/unit_table.py`` printed the table below from those logs, as ``make
+synth-units`` does. A unit built apart is not optimized across its ports,
+and a kept submodule not across its own, so the sums differ a little from the
+figures of the whole build.
 
 .. list-table::
    :header-rows: 1
@@ -162,55 +124,55 @@ its ports, so the sums are a little above the figures of the whole build.
      - Registers, large
      - Cells, large
    * - ``brk_regs``
-     - 816
-     - 4,330
-     - 1,012
-     - 5,358
+     - 818
+     - 4,269
+     - 1,013
+     - 5,030
    * - ``brk_ingest``
-     - 1,801
-     - 9,776
-     - 2,035
-     - 10,932
+     - 2,092
+     - 10,864
+     - 2,427
+     - 12,287
    * - ``brk_rfft``
-     - 8,513
-     - 46,061
-     - 9,974
-     - 54,590
+     - 8,512
+     - 30,238
+     - 9,976
+     - 36,156
    * - ``brk_clutter``
      - 3,043
      - 14,964
      - 3,081
      - 15,537
    * - ``brk_track``
-     - 19,686
-     - 81,455
-     - 22,716
-     - 94,597
+     - 19,713
+     - 68,434
+     - 22,793
+     - 83,276
    * - ``brk_bf``
      - 2,191
-     - 14,237
+     - 13,742
      - 3,158
-     - 22,673
+     - 22,283
    * - ``brk_stft``
-     - 10,054
-     - 51,828
-     - 10,274
-     - 52,112
+     - 10,059
+     - 36,750
+     - 10,279
+     - 37,358
    * - ``brk_feat``
      - 3,260
      - 15,171
      - 3,999
      - 18,489
    * - ``brk_event``
-     - 1,951
-     - 6,031
-     - 4,057
-     - 14,150
+     - 1,810
+     - 5,812
+     - 3,874
+     - 14,110
    * - Sum
-     - 50,909
-     - 241,512
-     - 59,897
-     - 286,704
+     - 51,498
+     - 200,244
+     - 60,600
+     - 244,526
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and
@@ -248,58 +210,6 @@ small build and, in parentheses, of the large build.
    * - Staged records of ``brk_event``
      - 652 (2,608)
      - Under 4,096 bits
-
-Paths across unit boundaries
-----------------------------
-
-Each unit is laid out apart, with 400 ps of input and output delay on its
-ports. That budget does not hold for a path that runs through logic in two or
-three units in one cycle, so such paths are timed on a synthesis that keeps
-the nine units as instances, with no optimization across their ports. Run
-``make synth-unit UNIT=brk_rsp BUILD=small`` (or ``large``) with
-``SYNTH_KEEP`` set to the nine unit names, and time the netlist again with
-the same libraries and constraints. A path is counted as crossing when its
-cells lie in more than one unit.
-
-The hop events leave ``brk_ingest`` from registers, one cycle after the hop
-end or the start. A hop end comes from the ADC ports through the timeline,
-and a start from the busy flags of every unit through ``brk_regs``, so
-before this change both reached the registers of ``brk_track``,
-``brk_feat``, ``brk_stft`` and ``brk_event`` in the same cycle. The tracker
-now takes ``run_start`` itself and the registered hop end on ``hop_end_*``,
-and in the event cycle it takes its phase as already past Idle, so
-``cv_hold``, ``busy`` and the swap handshake keep their cycles. The event
-unit no longer registers the event itself. The feature and STFT units
-capture their per-hop fields one cycle later, long before a column uses
-them. No cycle changes at the ports.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Worst crossing path before
-     - Worst crossing path after
-   * - Small
-     - -324 ps, ``brk_track`` phase through ``busy``, ``pipeline_busy``,
-       ``run_start`` and the hop event back to the ``brk_track`` phase
-     - -406 ps, ``s_apb_penable`` through ``run_start`` to the hop-event
-       set register of ``brk_ingest``
-   * - Large
-     - -261 ps, ``s_apb_penable`` through ``run_start`` and the hop event to
-       the ``cfg_reg`` of ``brk_track``
-     - -167 ps, the CFAR of ``brk_track`` through ``busy``,
-       ``pipeline_busy`` and ``run_start`` to the hop-event set register of
-       ``brk_ingest``
-
-No crossing path ends in ``brk_feat``, ``brk_stft`` or ``brk_event`` among
-the 6,000 worst endpoints of either netlist after the change, and none ends
-in ``brk_track`` in the large build. The target of 150 ps of positive slack
-on every crossing path is not met (``doc/known_issues.rst``). What remains is
-``run_start`` itself. Its driver in ``brk_regs`` carries 151 loads without a
-buffer in the small netlist, because that synthesis places no cell between
-the kept units. The timeline paths of ``brk_ingest`` from ``run_start``,
-whose logic this change leaves as it was, came out at -33 ps in one small
-synthesis and at -393 ps in the next, with that buffering.
 
 Pipelined paths
 ---------------
