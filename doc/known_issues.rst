@@ -15,19 +15,6 @@ other kind is not excused.
    * - Item
      - Kind
      - Reason
-   * - Crossing paths on ``run_start``
-     - Missed target
-     - With the nine units kept as instances, every crossing path should
-       have 150 ps of positive slack at 1,666 ps. After the hop events were
-       registered, the worst crossing path is -406 ps in the small build
-       (``s_apb_penable`` through ``run_start`` to the hop-event set register
-       of ``brk_ingest``) and -167 ps in the large build (the CFAR of
-       ``brk_track`` through ``busy``, ``pipeline_busy`` and ``run_start`` to
-       the same register). Paths from ``run_start`` to the slot entries of
-       ``brk_track`` are at -218 ps in the small build. The driver of
-       ``run_start`` carries 151 loads without a buffer in that netlist.
-       Copies of ``run_start`` per unit, or a busy flag of each unit from one
-       register, are not yet built, and no layout has timed these paths.
    * - Channel-vector reads in a write cycle
      - Weakness
      - The channel vectors are kept in one-port RAM, and a write takes the
@@ -241,20 +228,29 @@ other kind is not excused.
        alarmed. The lie-on-bed false alarms of the scenario sets may
        therefore come from the plant as much as from the rules. A lie that
        pivots about the pelvis is not modelled.
-   * - Joined timing of the small build
+   * - Joined timing at the slow corner
      - Missed target
-     - ``make pnr-join BUILD=small`` on the routed units of commit
-       ``d68c101`` gives -1,417.9 ps of setup slack at the slow corner
-       (-869.1 ps with no wire between units), +183.6 ps at the fast corner,
-       and hold slack of +39.8 ps and +21.3 ps. The worst paths run from a
-       unit's busy term through the OR of ``pipeline_busy`` in the top,
-       ``run_start`` in ``brk_regs`` and the hop event of ``brk_ingest``
-       into the start state of ``brk_track`` and ``brk_feat``, across up to
-       five layouts. Every unit adds port buffers and the hold buffers that
-       its 20 ps hold budgets call for at its inputs. The cut belongs in the
-       RTL, for example a registered hop event out of ``brk_ingest`` and a
-       busy flag straight from a register in every unit. The large build has
-       not been joined.
+     - Every unit layout meets timing against its port budgets, but the
+       routed units timed together (``make pnr-join BUILD=small`` and
+       ``BUILD=large``, ``doc/layout.rst``, Joined timing) miss setup at the
+       slow corner: -1,224.9 ps in the small build and -1,314.4 ps in the
+       large one (-526.4 ps and -724.9 ps with no wire between units). Hold
+       at both corners and setup at the fast corner are met. The worst path
+       runs from the hop-event register of ``brk_ingest`` through ``busy`` of
+       ``brk_track``, ``pipeline_busy``, the start decode of ``brk_regs``,
+       ``run_start`` and the ``cfg_load`` of ``brk_ingest`` into the active
+       set of ``brk_regs``, across five layouts with hold buffers at every
+       input. Other crossing paths also fail, from the hop event into the
+       pieces of ``brk_track`` and from ``pipeline_busy`` to the status bits
+       of ``s_apb_prdata``. This is the second layout of the block with the
+       joined timing missed: registering the hop events at the output of
+       ``brk_ingest`` took the paths through the hop event off ``run_start``
+       but did not close it. Closing it needs the RTL to take the start, the
+       busy flags and the active-set load off the cross-unit paths of one
+       cycle (a registered start, busy flags straight from registers and a
+       load request from a register), which moves the start by a cycle at the
+       ports, or a layout of the top with budgets that add up across each
+       boundary.
    * - Wires between the unit layouts
      - Weakness
      - Each build is laid out unit by unit and the top is not laid out.
