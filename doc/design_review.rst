@@ -777,11 +777,9 @@ them, found the crossing path below.
        ``run_start`` itself and the registered hop end on ``hop_end_*``, and
        keeps the cycles of ``cv_hold``, ``busy`` and the swap handshake from
        its phase in the event cycle. The event unit takes the event without
-       a register of its own. No cycle changes at the ports. The paths from
-       ``run_start`` into ``brk_ingest`` and ``brk_track`` still miss the
-       margin (``doc/known_issues.rst``).
-     - ``make synth-unit UNIT=brk_rsp BUILD=small`` and ``BUILD=large`` with
-       ``SYNTH_KEEP`` set to the nine units (``doc/timing.rst``),
+       a register of its own. No cycle changes at the ports. The paths
+       through ``run_start`` still cross units in one cycle (L-1).
+     - ``make pnr-join BUILD=small`` and ``BUILD=large`` (L-1),
        ``test-track_small``, ``test-track_large``, ``test-event_small``,
        ``test-event_large``, ``test-ingest_small``, ``test-ingest_large``,
        ``formal-event``, ``formal-ingest``, and every top-level test, which
@@ -809,20 +807,18 @@ not part of ``make test``, and the row below gives the figures of its run.
        budgets. The start of a run passes from the APB ports and from
        ``pipeline_busy`` through ``brk_regs`` and ``brk_ingest`` into
        ``brk_track``, ``brk_feat`` and the other units that load a start
-       state. The budgets let three units take 1,226, 826 and 1,226 ps of a
-       path that has 1,626 ps, and only the synthesis of the flattened
-       design timed it.
+       state. Each unit on the path may spend 1,226 ps of the 1,626 ps, and
+       only the synthesis of the flattened design timed it.
      - Serious
      - ``make pnr-join`` times the routed units of a build together under
        the top at both corners, and ``make pnr-report`` fails on their
-       negative slack. On the RTL of commit ``d68c101`` the small build
-       misses setup at the slow corner by 1,417.9 ps, and by 869.1 ps with
-       no wire between the layouts. The worst path runs from the busy term
-       of ``brk_track_angle`` through ``pipeline_busy``, ``run_start`` and
-       the hop event of ``brk_ingest`` back into the start state of
-       ``brk_track``. The present RTL registers that hop event (UB-1), but
-       ``run_start`` still reaches ``brk_ingest`` and ``brk_track`` in one
-       cycle (``doc/known_issues.rst``), and neither build has been joined
-       on it.
+       negative slack. On the layouts of the present RTL both builds meet
+       hold at both corners and setup at the fast corner, and miss setup at
+       the slow corner by 1,224.9 ps (small) and 1,314.4 ps (large). The
+       worst path runs from the registered hop event of ``brk_ingest``
+       through ``busy`` of ``brk_track``, ``pipeline_busy``, ``run_start``
+       and the ``cfg_load`` of ``brk_ingest`` into the active set of
+       ``brk_regs``. The miss is listed (``doc/known_issues.rst``, Joined
+       timing at the slow corner).
      - ``make pnr-join BUILD=small`` and ``make pnr-join BUILD=large``, then
        ``make pnr-report``
