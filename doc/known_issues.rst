@@ -74,17 +74,17 @@ other kind is not excused.
        large build, with 44 of 44 falls alarmed. The second, with ``FLOOR``
        at ``MOTION_ON`` and ``CAND_TIMEOUT`` at 150 hops, gave 1.7 (2 in 60)
        and 10.7 (9 in 42) against at most 1, with 26 of 26 and 17 of 18 falls
-       alarmed. Its false alarms came from a lie on bed in the small build
-       and from a walk, a lie on bed, a bend and a slow slump in the large
-       build, and their traces have not been analysed. The false alarms of
-       the tuning runs started as a candidate on a walker whose swing reached
-       ``FALL_SWING``, and the held slot then counted the stillness of the
-       place the walker left (the weaknesses below). Both attempts, and the
-       tuning runs that the rows below cite, ran while the plant's bodies
-       breathed along their heading. The bodies now breathe along the torso
-       normal with a rate and depth drawn per body (``doc/verification.rst``,
-       Plant), which changes the scenarios of both sets, and ``make detect``
-       has not been run since, so these figures are stale.
+       alarmed. The false alarms of the tuning runs started as a candidate
+       on a walker whose swing reached ``FALL_SWING``, and the held slot then
+       counted the stillness of the place the walker left (the weaknesses
+       below). Both attempts, and the tuning runs that the rows below cite,
+       ran while the plant's bodies breathed along their heading. On the
+       present plant, whose bodies breathe along the torso normal, the
+       second attempt's values give 3.3 (4 in 60) and 9.5 (8 in 42) false
+       alarms per 50, from lying on a bed in both builds and a walk and a
+       slow slump in the large one, with 24 of 26 and 17 of 18 falls alarmed
+       (``make detect``, ``doc/verification.rst``, Figures). Their traces
+       have not been analysed.
    * - Stillness of an empty place
      - Weakness
      - STILL_CHECK counts every hop whose energy is below ``STILL_ENTER``,

@@ -1318,10 +1318,15 @@ minutes 50 seconds on the shared machine.
 Figures
 ^^^^^^^
 
-``make detect`` with five processes (66 minutes on the shared machine) gave
-the figures below over all 146 scenarios for the second attempt. Every
-register but ``TRACK_EN`` was at reset. False alarms are counted as alarms, so
-one scenario can add several.
+``make detect`` with three processes (31 minutes on the shared machine,
+beside the layouts) gave the figures below over all 146 scenarios, on the
+present plant, whose bodies breathe along the torso normal with a rate and
+depth drawn per body, and with the reset values of the second attempt. Every
+register but ``TRACK_EN`` was at reset. This was the first run of the
+evaluation set since the plant's breathing changed, and no choice was made
+from it. False alarms are counted as alarms, so one scenario can add several,
+and an alarm in a fall scenario on a slot that does not lie on the faller is
+a false alarm.
 
 .. list-table::
    :header-rows: 1
@@ -1336,7 +1341,7 @@ one scenario can add several.
      - 9 of 9 alarmed, 0 false alarms
      - 5 of 6 alarmed, 0 false alarms
    * - Fall beside walker
-     - 8 of 8 alarmed, 0 false alarms
+     - 6 of 8 alarmed, 1 false alarm
      - 6 of 6 alarmed, 0 false alarms
    * - Walk
      - 10 runs, 0 false alarms
@@ -1345,11 +1350,11 @@ one scenario can add several.
      - 10 runs, 0 false alarms
      - 7 runs, 0 false alarms
    * - Lie on bed
-     - 10 runs, 2 false alarms
+     - 10 runs, 3 false alarms
      - 7 runs, 4 false alarms
    * - Bend to floor
      - 10 runs, 0 false alarms
-     - 7 runs, 1 false alarm
+     - 7 runs, 0 false alarms
    * - Slow slump
      - 10 runs, 0 false alarms
      - 7 runs, 2 false alarms
@@ -1357,15 +1362,18 @@ one scenario can add several.
      - 10 runs, 0 false alarms
      - 7 runs, 0 false alarms
 
-In the small build 26 of 26 falls were alarmed, with 2 false alarms in 60
-non-fall activities (1.67 per 50), both in ``eval-small-lie-on-bed-06``. In
-the large build 17 of 18 falls were alarmed (``eval-large-fall-sideways-01``
-was missed), with 9 false alarms in 42 non-fall activities (10.7 per 50) from
-``eval-large-walk-03`` (2), ``eval-large-lie-on-bed-02`` (4),
-``eval-large-bend-to-floor-04`` (1) and ``eval-large-slow-slump-02`` (2). The
-first attempt had alarmed every fall, 26 of 26 and 18 of 18, with 3.3 false
-alarms per 50 in the small build and 23.8 in the large build. The false-alarm
-target is still missed in both builds (``doc/known_issues.rst``).
+In the small build 24 of 26 falls were alarmed (92.3%).
+``eval-small-fall-beside-walker-04`` raised no alarm, and
+``eval-small-fall-beside-walker-02`` alarmed on a slot that does not lie on
+the faller. The 4 false alarms in 60 non-fall activities (3.3 per 50) came
+from ``eval-small-lie-on-bed-02`` (1), ``eval-small-lie-on-bed-06`` (2) and
+that fall scenario (1). In the large build 17 of 18 falls were alarmed
+(94.4%, ``eval-large-fall-sideways-01`` was missed), with 8 false alarms in
+42 non-fall activities (9.5 per 50) from ``eval-large-walk-03`` (2),
+``eval-large-lie-on-bed-02`` (4) and ``eval-large-slow-slump-02`` (2). On the
+plant's earlier breathing along the heading, the same reset values had given
+26 of 26 and 17 of 18 falls with 1.7 and 10.7 false alarms per 50. The
+false-alarm target is missed in both builds (``doc/known_issues.rst``).
 
 
 Registers, reset and run control

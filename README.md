@@ -36,9 +36,10 @@ s_apb ──► registers: shadow and active sets, status, counters             
   samples and its input energy,
   features (energies, centroid, spread, 10% and 90% envelopes, swing) and a
   fall state machine with hysteresis and timers in hops.
-- Channel-vector groups owned by their slow-time sample, so that below the
-  minimum ramp spacing chirps become OVERRUN gaps and hops are released late,
-  never with corrupted data.
+- Channel-vector groups owned by their slow-time sample, and ramp windows
+  held while the beamformer falls behind, so that below the minimum ramp
+  spacing chirps become gaps and hops are released late, never with
+  corrupted data and never waiting for good.
 - APB4 registers with shadow sets applied at hop boundaries and reset values
   at the detection operating point, so that software that sets only the
   enables gets the measured detection figures. AXI4-Stream record and column
@@ -47,51 +48,47 @@ s_apb ──► registers: shadow and active sets, status, counters             
 
 ## Measured results
 
-The figures were measured on the RTL of this release unless a row names an
-earlier commit.
+The figures were measured on the RTL of this release (commit `4d8b10d`; later
+commits change tests and documents only).
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner | +364 ps | +166 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 206,473 (25 macros) | 244,729 (63 macros) | | same |
-| Registers | 51,090 | 60,075 | | same |
-| Area, macros included | 40,836 um² | 61,432 um² | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +342 ps | +340 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 203,532 (25 macros) | 245,951 (63 macros) | | same |
+| Registers | 51,243 | 60,279 | | same |
+| Area, macros included | 40,474 um² | 61,504 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
-| Synthesized netlist from unknown values, RTL of commit d4d0f8e | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
-| Layout of `brk_clutter`: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners, routed netlist proved equal to the RTL | passes, WC setup +207.1 ps, BC hold +22.5 ps | passes, WC setup +346.7 ps, BC hold +15.4 ps | every unit | `make pnr-unit UNIT=brk_clutter`, `make pnr-report` |
-| Layouts of the other eight units, same checks, RTL of commit d68c101 (small) and of commits 574cc6d and d4d0f8e (large) | 8 of 8 pass (12 layouts), worst WC setup +21.7 ps, BC hold +21.0 ps | 8 of 8 pass (13 layouts), worst WC setup +14.1 ps, BC hold +20.4 ps | every unit | `make pnr`, `make pnr-report` |
-| Joined timing of the routed units, every path of the block with the wires between units estimated (`doc/layout.rst`, Joined timing), RTL of commit d68c101 | fails: WC setup -1,417.9 ps (-869.1 ps with no wire between units), WC hold +39.8 ps, BC setup +183.6 ps, BC hold +21.3 ps | not run | no negative slack | `make pnr-join BUILD=small`, `make pnr-report` |
+| Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
+| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +20.6 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
+| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -1,224.9 ps, WC hold +39.8 ps, BC setup +315.2 ps, BC hold +20.5 ps | fails: WC setup -1,314.4 ps, WC hold +47.7 ps, BC setup +248.8 ps, BC hold +15.3 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
 | RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.8% | 90% | `make check` (or `make coverage`) |
 | Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
-| Falls alarmed, evaluation set, earlier breathing of the plant (see below) | 26 of 26 | 17 of 18 | at least 90% | `make detect` |
-| False alarms per 50 non-fall activities, same set (see below) | 1.7 (2 in 60) | 10.7 (9 in 42) | at most 1 | `make detect` |
-| Time of `.ci/run` on 8 cores | 23.5 minutes, both builds | | half an hour | `.ci/run` |
+| Falls alarmed, evaluation set | 24 of 26 | 17 of 18 | at least 90% | `make detect` |
+| False alarms per 50 non-fall activities, same set | 3.3 (4 in 60) | 9.5 (8 in 42) | at most 1 | `make detect` |
+| Time of `.ci/run` on 8 cores | CI_TIME, both builds | | half an hour | `.ci/run` |
 
-Timing details are in `doc/timing.rst`. The detection figures come from all
-146 scenarios of the evaluation set, run once after the second choice of reset
-values, with every register but `TRACK_EN` at reset (`doc/verification.rst`,
-Detection figures). They were measured while the plant's bodies breathed along
-their heading. The bodies now breathe along the torso normal with a rate and
-depth drawn per body, which changes the scenario sets, and `make detect` has
-not been run since. The false-alarm target is missed in both builds after two
-attempts at the reset values, and the decision rules themselves are not yet
-changed. Each build is past 40,000 cells, so `make pnr` lays it out unit by
-unit from one `pnr/config.mk` and one `syn/constraints.sdc`, and units past
-40,000 cells in pieces along their own submodules (`doc/layout.rst`). The
-figures of each layout cover the paths inside it, timed against port budgets,
-and the joined timing covers every path of the block on the routed units,
-those across units included. Since
-those layouts, `brk_track` gained the shadow limit, `brk_regs` the run-start
-and status changes and `brk_event` a drop count, so their large-build
-layouts are of the earlier RTL.
+Timing details are in `doc/timing.rst` and the layouts in `doc/layout.rst`.
+Each build is past 40,000 cells, so `make pnr` lays it out unit by unit from
+one `pnr/config.mk` and one `syn/constraints.sdc`, and units past 40,000
+cells in pieces along their own submodules. The figures of each layout cover
+the paths inside it, timed against port budgets of 400 ps, and the joined
+timing covers every path of the block on the routed units, those across
+units included, with the wires between units estimated and the top not laid
+out.
 
-This is not yet release 1.0. `doc/known_issues.rst` lists the missed
-false-alarm target, the failing crossing case with drawn breathing and every
-other open item, and the large build's layouts and the gate-level runs have
-not been repeated on one commit.
+The detection figures come from all 146 scenarios of the evaluation set, run
+once on the present plant and model with the reset values of the second
+choice and every register but `TRACK_EN` at reset (`doc/verification.rst`,
+Detection figures). The false-alarm target is missed in both builds after
+two attempts at the reset values, and the decision rules themselves are not
+yet changed.
+
+This is not release 1.0. `doc/known_issues.rst` lists the missed joined
+timing at the slow corner, the missed false-alarm target, the failing
+crossing case with drawn breathing and every other open item.
 
 ## Documents
 
