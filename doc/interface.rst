@@ -605,7 +605,7 @@ Re-anchoring
 Stray strobes and wrong-TX strobes (those that made their slot a WRONG_TX
 gap) that follow each other at the ramp spacing form a run. Such a strobe at
 cycle u with TX index x extends the run whose last strobe was at cycle u' with
-TX index x' when |u - (u' + SP)| <= TOL and x = (x' + 1) mod NUM_TX. Only the
+TX index x' when abs(u - (u' + SP)) <= TOL and x = (x' + 1) mod NUM_TX. Only the
 latest run is kept. A stray or wrong-TX strobe that does not extend it starts
 a new run of length 1 in its place, and an accepted strobe ends the run.
 
@@ -812,12 +812,12 @@ Every part of x(j) lies from -2^14 to 2^14, 16-bit complex. The spare bit
 keeps the transform from overflowing whatever the shape of the column. The
 128-point FFT F_128 gives X(k), with 23-bit parts.
 
-With E_in = sum over j of |x(j)|^2 (exact), the column shift is
+With E_in = sum over j of abs(x(j))^2 (exact), the column shift is
 s = max(0, bitlen(E_in) - 24), from 0 to 12, and the column bin is
 P(k) = Xr(k)^2 + Xi(k)^2 for s = 0 and P(k) = RNE(Xr(k)^2 + Xi(k)^2, s)
 otherwise, a 32-bit unsigned value that never reaches 2^32. The column scale
 is g = 2e + s - 52, from -52 to 30, and P(k) 2^g approximates
-|DFT of c(j) sin^2(pi j / 128)|^2.
+abs(DFT of c(j) sin^2(pi j / 128))^2.
 
 A scatterer approaching the sensor moves its energy to FFT bins just below
 128, one receding to bins just above 0. The velocity bin v of FFT bin k is
@@ -828,7 +828,7 @@ negative velocity. Columns are presented and analysed in velocity order, v
 from -64 to 63, that is FFT bin (-v) mod 128.
 
 Parseval bound. Every column satisfies
-|2^s sum P(k) - 128 E_in| <= 2^-10 (128 E_in) + 2^9 sqrt(128 E_in) +
+abs(2^s sum P(k) - 128 E_in) <= 2^-10 (128 E_in) + 2^9 sqrt(128 E_in) +
 2^(s + 7) + 2^13. The bound covers the twiddle quantization (three rounded
 twiddle stages), the rounding of each twiddle product and the rounding of
 P(k).
@@ -860,7 +860,7 @@ For each column, with P(v) in velocity order:
 
   - sh = max(0, bitlen(S0) - 17), Q(v) = floor(P(v) / 2^sh), and
     S0' = sum Q(v), S1 = sum v Q(v), S2 = sum v^2 Q(v).
-  - Centroid c16 = sign(S1) floor(16 |S1| / S0'), in 1/16 bin.
+  - Centroid c16 = sign(S1) floor(16 abs(S1) / S0'), in 1/16 bin.
   - Spread d16 = max(0, floor(16 S2 / S0') - floor(c16^2 / 16)), the variance
     in 1/16 bin^2, saturated to 65535.
   - With the exact running sum C(v) of P from -64 up to v, the 10% envelope
@@ -1003,7 +1003,7 @@ set again, therefore starts free, and only a birth makes it live.
 * Angles. For each kept peak at bin r the channel vector y(n, r) is read as
   it stands at the hop end, where the group of each TX holds the hop's latest
   complete chirp of that TX (gaps write nothing), and
-  D(a) = |sum over n of A(a, n) y(n, r)|^2 is formed exactly for every angle
+  D(a) = abs(sum over n of A(a, n) y(n, r))^2 is formed exactly for every angle
   bin a. The first angle a1 is the a with the largest D(a), the lowest a on
   equal values. Angle bin a is a local maximum when D(a) > D(a - 1) and
   D(a) >= D(a + 1), where the neighbours of the end bins wrap around (the
@@ -1018,9 +1018,9 @@ set again, therefore starts free, and only a birth makes it live.
   not neighbours and the weaker one has at least SECOND / 16 of the
   stronger one's beam power.
 * Slots taking part are the tracked slots that are live or tentative.
-  Detection d is in the gate of slot i when |r_d - r_i| <= range gate and
-  |a_d - a_i| <= angle gate, with r_i = r0 + floor(L / 2) the slot's centre
-  bin. Its distance is |r_d - r_i| + |a_d - a_i|. Gates are taken from the
+  Detection d is in the gate of slot i when abs(r_d - r_i) <= range gate and
+  abs(a_d - a_i) <= angle gate, with r_i = r0 + floor(L / 2) the slot's centre
+  bin. Its distance is abs(r_d - r_i) + abs(a_d - a_i). Gates are taken from the
   slots' state before this run's update.
 * Association. Each slot in slot order picks the gated detection at the
   smallest distance, the lower detection index on equal distances. A held
@@ -1056,7 +1056,7 @@ set again, therefore starts free, and only a birth makes it live.
   (shadowed or coasting) is freed. In detection order, each detection that
   is assigned to no slot, lies in the gate of no slot taking part and lies
   within the range gate and angle gate of no detection that claimed a slot
-  earlier in this run (|r_d - r_c| <= range gate and |a_d - a_c| <= angle
+  earlier in this run (abs(r_d - r_c) <= range gate and abs(a_d - a_c) <= angle
   gate) claims the lowest free tracked slot as tentative with a hit count of
   1, while free slots remain. A detection inside a gate never claims a slot,
   so the other peaks of one occupant's body do not start tracks of their
