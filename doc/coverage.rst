@@ -102,7 +102,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``4d8b10d``, whose RTL is that of this release. All 134
+clone of commit ``d73ea91``, whose RTL is that of this release. All 136
 coverage runs passed, and the report passed: both builds and their merge meet
 the goal, and every cover point of the test plan and every cover property
 was hit.

@@ -263,13 +263,12 @@ other kind is not excused.
        The joined figures hold only for a top layout within those bounds.
    * - Time of ``.ci/run`` on two cores
      - Weakness
-     - A complete ``.ci/run`` took 23.5 minutes on 8 cores, within the half
+     - A complete ``.ci/run`` took 19.1 minutes on 8 cores, within the half
        hour that CI aims at (``doc/verification.rst``, Continuous
        integration). From the measured CPU times the same run would take
        about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its
        coverage run and the equivalence proof of mutant M33 each take 17 to 21
-       minutes on any number of cores. That run had 172 tests, and 189 are
-       registered now.
+       minutes on any number of cores.
    * - ``test-top-trk-small-cross-breathing``
      - Failing test
      - The crossing of ``top-trk-small-cross`` with the drawn breathing of

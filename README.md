@@ -68,7 +68,7 @@ commits change no RTL).
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set | 24 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, same set | 3.3 (4 in 60) | 9.5 (8 in 42) | at most 1 | `make detect` |
-| Time of `.ci/run` on 8 cores | 23.2 minutes, both builds | | half an hour | `.ci/run` |
+| Time of `.ci/run` on 8 cores | 19.1 minutes, both builds | | half an hour | `.ci/run` |
 
 Timing details are in `doc/timing.rst` and the layouts in `doc/layout.rst`.
 Each build is past 40,000 cells, so `make pnr` lays it out unit by unit from
