@@ -154,9 +154,8 @@ class Timeline:
         if self.acq is not None:
             self._cut_short(cycle)
         k = self.k_next
-        # A held window that opens after E(k) + TOL has its opening cycle alone
-        late_held = self.open_at is not None and cycle > self.e_next + self.tol_next
-        if late_held or (self.open_at is not None and abs(cycle - self.e_next) <= self.tol_next):
+        # A strobe lies in the window while it is open, held past E(k) + TOL or not
+        if self.open_at is not None:
             if tx == k % self.build.num_tx:
                 self._accept(k, cycle)
             else:
