@@ -1390,10 +1390,14 @@ large build (``make test-top-small-static``, ``make test-top-large-eight-slots``
 
 *Slot queue.* Every resolved slot joins a queue in slot order, and the queue
 issues at most one slot a cycle, in order. A slot resolved in cycle r can be
-issued from cycle r + 2. A gap is issued as soon as it is at the head. A
-complete chirp of TX x whose N-th sample set is in cycle t0 is admitted to
-read-out (issued) in the first cycle a >= t0 + 2 in which it is at the head and
-all of the following hold:
+issued from cycle r + 2. The clutter filter keeps the descriptor of every
+issued slot until the slot reaches the beamformer in cycle d (see Beamformer),
+and it has room for eight. A slot can therefore be issued in cycle i only if
+fewer than eight slots issued before cycle i have d >= i. A gap is issued in
+the first cycle in which it is at the head and this holds. A complete chirp of
+TX x whose N-th sample set is in cycle t0 is admitted to read-out (issued) in
+the first cycle a >= t0 + 2 in which it is at the head, the clutter filter has
+room for it and all of the following hold:
 
 * the previous read-out has ended, a >= a' + 2N + 1 for the previous admission
   a',
@@ -1427,7 +1431,9 @@ MISSING or WRONG_TX gap. It still closes in cycle E(k) + TOL + 1, or in the
 cycle after it opens if that is later. Strobes before it opens are EARLY, and
 a strobe in the cycle in which it opens lies in the window.
 
-The sample count keeps the beamformer's queue of eight samples from
+A slot that waits for room in the clutter filter holds the slots behind it,
+so the first count holds the windows while the clutter filter is full. The
+sample count keeps the beamformer's queue of eight samples from
 overflowing. While the timeline is held, only the acquiring slot and a window
 that is already open can still resolve. Counting from the last cycle that is
 not held, at most four consecutive slots therefore resolve before the count

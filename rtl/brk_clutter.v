@@ -39,8 +39,8 @@ module brk_clutter #(
   `include "brk_defs.vh"
   `include "brk_params.vh"
 
-  localparam DESC_DEPTH = 8;
-  localparam DESC_PTR_W = 3;
+  localparam DESC_DEPTH = `BRK_CLUT_DESC_DEPTH;
+  localparam DESC_PTR_W = $clog2(DESC_DEPTH);
   localparam PARAM_DEPTH = 4;
   localparam PARAM_PTR_W = 2;
 

@@ -75,7 +75,7 @@ module brk_clutter_checker #(
   always_ff @(posedge clk) in_reset <= !rst_n;
 
   localparam CV_AW = $clog2(2 * NUM_TX * SAMPLES_PER_RAMP);
-  localparam DESC_DEPTH = 8;
+  localparam DESC_DEPTH = `BRK_CLUT_DESC_DEPTH;
   localparam PARAM_DEPTH = 4;
   localparam WORD_AW = CV_AW - 1;
   localparam WORDS = 1 << WORD_AW;

@@ -31,6 +31,7 @@ module brk_ingest_desc #(
     input  wire [`BRK_CV_TAG_W-5:0] cv_hold_hop,
     output wire                     desc_valid,
     output wire [  `BRK_DESC_W-1:0] desc_data,
+    input  wire                     desc_done,
     output wire                     rd_start,
     output wire                     rd_start_bank,
     output wire [              1:0] bank_busy,
@@ -53,6 +54,8 @@ module brk_ingest_desc #(
   localparam E_CHIRP = 8;
   localparam RAMP_W = 5;
   localparam [RAMP_W-1:0] LAST_RAMP = RAMPS_PER_HOP - 1;
+  localparam HELD_W = $clog2(`BRK_CLUT_DESC_DEPTH) + 1;
+  localparam [HELD_W-1:0] HELD_LIMIT = `BRK_CLUT_DESC_DEPTH;
 
   reg  [ ENTRY_W-1:0] queue_reg         [ 0:DEPTH-1];
   reg  [   PTR_W-1:0] write_ptr_reg;
@@ -111,12 +114,24 @@ module brk_ingest_desc #(
   // the release tags are
   wire vectors_held = cv_hold & (desc_hop_reg[CV_TAG_W-5:0] != cv_hold_hop);
 
+  // Issue a slot only while the clutter filter has room for its descriptor.
+  // A descriptor stays there until its chirp's last clutter output, so gaps
+  // issued behind a chirp in read-out would otherwise pile up past the depth.
+  reg  [HELD_W-1:0] held_reg;
+  wire              desc_room = held_reg < HELD_LIMIT;
+
   // Admit a chirp only when everything its read-out writes has been released.
   // The queue drains after a stop, so every slot resolved before it is read
   // out and the last slot of a hop that ended before it reaches the tracker.
-  wire admit = head_valid & head_chirp & ~rd_active & tx_free & (~first_chirp | hop_power_free) &
-      ~vectors_held;
-  wire issue = head_valid & (~head_chirp | admit);
+  wire admit = head_valid & head_chirp & desc_room & ~rd_active & tx_free &
+      (~first_chirp | hop_power_free) & ~vectors_held;
+  wire issue = head_valid & desc_room & (~head_chirp | admit);
+
+  // Count descriptors from issue until the clutter filter is done with them
+  always @(posedge clk) begin
+    if (!rst_n) held_reg <= {HELD_W{1'b0}};
+    else held_reg <= held_reg + {{(HELD_W - 1) {1'b0}}, issue} - {{(HELD_W - 1) {1'b0}}, desc_done};
+  end
 
   // Descriptor fields
   wire head_gap = ~head_chirp;

@@ -250,6 +250,7 @@ module brk_rsp #(
       .rd_last         (rd_last),
       .desc_valid      (desc_valid),
       .desc_data       (desc_data),
+      .desc_done       (chirp_done_valid),
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),

@@ -38,7 +38,9 @@ module brk_rsp_checker #(
     input logic                                            feat_last,
     input logic                                            hop_enqueue,
     input logic                                            hop_retire,
-    input logic                                            trk_working
+    input logic                                            trk_working,
+    input logic [                                     3:0] desc_held,
+    input logic [                                     3:0] clutter_desc_count
 );
 
   `include "brk_defs.vh"
@@ -329,6 +331,17 @@ module brk_rsp_checker #(
         hops_in_release
     );
 
+  // Descriptors counted at issue cover the clutter filter's queue
+  a_desc_held_covers_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      desc_held <= `BRK_CLUT_DESC_DEPTH && desc_held >= clutter_desc_count)
+  else $error("descriptor count %0d below the clutter queue's %0d", desc_held, clutter_desc_count);
+
+  a_desc_done_was_held :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      chirp_done_valid |-> desc_held != 4'd0)
+  else $error("chirp done with no descriptor counted");
+
 endmodule
 
 bind brk_rsp brk_rsp_checker #(
@@ -367,5 +380,7 @@ bind brk_rsp brk_rsp_checker #(
     .feat_last       (feat_valid && feat_data[FT_SLOT_LSB+:SLOT_W] == SLOT_W'(NUM_SLOTS - 1)),
     .hop_enqueue     (u_event.enqueue),
     .hop_retire      (u_event.pop),
-    .trk_working     (u_track.phase_reg != u_track.PH_IDLE && u_track.phase_reg != u_track.PH_READY)
+    .trk_working     (u_track.phase_reg != u_track.PH_IDLE && u_track.phase_reg != u_track.PH_READY),
+    .desc_held         (u_ingest.u_desc.held_reg),
+    .clutter_desc_count(u_clutter.desc_count_reg)
 );

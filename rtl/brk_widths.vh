@@ -30,6 +30,7 @@
 
 // Record widths, checked against their last field in brk_rsp
 `define BRK_DESC_W 52
+`define BRK_CLUT_DESC_DEPTH 8
 `define BRK_CHIRP_CFG_W 44
 `define BRK_HOP_CFG_COMMON_W 212
 `define BRK_SLOT_CFG_W 17

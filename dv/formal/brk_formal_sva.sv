@@ -315,7 +315,8 @@ module brk_ingest_formal_sva #(
     input wire        desc_first,
     input wire        desc_last,
     input wire [ 4:0] queued,
-    input wire [ 2:0] write_count
+    input wire [ 2:0] write_count,
+    input wire [ 3:0] desc_held
 );
 
   localparam [4:0] LAST_RAMP = 16 * NUM_TX - 1;
@@ -365,6 +366,14 @@ module brk_ingest_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, queued} + {3'd0, write_count} <= 6'd16)
   else $error("descriptor queue overflow");
 
+  f_desc_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_held <= 4'd8)
+  else $error("%0d descriptors counted in the clutter filter", desc_held);
+
+  f_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> desc_held < 4'd8)
+  else $error("slot issued with the clutter filter's queue full");
+
   f_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_start |-> !run && !$past(run) && queued == 5'd0 && !rd_active && !acq_active)
@@ -409,7 +418,8 @@ bind brk_ingest brk_ingest_formal_sva #(
     .desc_first    (desc_data[49]),
     .desc_last     (desc_data[50]),
     .queued        (u_desc.count_reg),
-    .write_count   (u_desc.write_count)
+    .write_count   (u_desc.write_count),
+    .desc_held     (u_desc.held_reg)
 );
 
 // Check that each slot's ring is written once per slow-time sample at its index

@@ -26,6 +26,7 @@ module ingest_formal #(
     input wire [                  `BRK_CV_TAG_W-1:0] cv_release_tag,
     input wire [                                1:0] hp_bank_busy,
     input wire                                       cv_hold,
+    input wire                                       desc_done,
     input wire [                                2:0] cv_hold_hop,
     input wire [8*(12+$clog2(SAMPLES_PER_RAMP))-1:0] bank_sum,
     input wire [                               47:0] ram_rd_data,
@@ -78,6 +79,7 @@ module ingest_formal #(
       .cv_hold_hop   (cv_hold_hop),
       .desc_valid    (desc_valid),
       .desc_data     (desc_data),
+      .desc_done     (desc_done),
       .rd_start      (rd_start),
       .rd_start_bank (rd_start_bank),
       .bank_busy     (bank_busy),
@@ -145,6 +147,7 @@ module ingest_formal #(
       if (rec_valid[0] && rec_chirp) assume (acquiring_reg[rec_bank] && !(acq_abort && acq_abort_bank == rec_bank));
       if (!past_run_reg) assume (rec_valid == 4'b0000);
       assume ({1'b0, queued} + {3'd0, write_count} <= 6'd16);
+      if (desc_done) assume (u_desc.held_reg != 4'd0);
     end
   end
 
@@ -234,6 +237,8 @@ module ingest_formal #(
         a_hop_high : assert (u_desc.u_desc_hop_incr.high_reg == hop_reg[31:16]);
       end
       if (ramp_reg > 5'd1) a_hop_next : assert (u_desc.u_desc_hop_incr.result_reg == hop_reg + 32'd1);
+      a_desc_held_bound : assert (u_desc.held_reg <= 4'd8);
+      if (issue) a_issue_room : assert (u_desc.held_reg < 4'd8);
       a_queue_gap : assert (u_desc.write_ptr_reg == u_desc.read_ptr_reg + queued[3:0] && queued <= 5'd16);
       if (tracking_reg) begin
         a_tracked_inside : assert (ahead_reg < queued);

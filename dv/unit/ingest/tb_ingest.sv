@@ -19,6 +19,7 @@ module tb_ingest #(
   localparam int READOUT_DELAY = 9;
   localparam int RELEASE_DELAY = 20;
   localparam int START_DELAY = 8;
+  localparam int CLUTTER_DELAY = 4 * N + 40;
   localparam longint CYCLE_BUDGET = 4_000_000;
 
   // Clock, reset and cycle count
@@ -61,6 +62,7 @@ module tb_ingest #(
   logic [          1:0] hp_bank_busy = 2'b00;
   logic                 bf_sample_start = 1'b0;
   logic                 cv_hold = 1'b0;
+  logic                 desc_done = 1'b0;
   logic [ CV_TAG_W-5:0] cv_hold_hop = '0;
   wire  [          8:0] ingest_err;
   wire                  busy;
@@ -90,6 +92,7 @@ module tb_ingest #(
       .rd_last         (rd_last),
       .desc_valid      (desc_valid),
       .desc_data       (desc_data),
+      .desc_done       (desc_done),
       .hop_evt_valid   (hop_evt_valid),
       .hop_evt_start   (hop_evt_start),
       .hop_evt_hop     (hop_evt_hop),
@@ -300,6 +303,27 @@ module tb_ingest #(
         item.due = cyc + RELEASE_DELAY;
         releases.push_back(item);
       end
+    end
+  end
+
+  // Return each descriptor from the clutter filter in order, a gap two cycles
+  // after it arrives and a chirp after its clutter pass
+  longint done_due[$];
+  longint last_done_due = 0;
+
+  always @(posedge clk) begin
+    if (desc_valid) begin
+      last_done_due = (desc_data[DESC_GAP] ? cyc + 2 : cyc + CLUTTER_DELAY);
+      if (done_due.size() > 0 && last_done_due <= done_due[$]) last_done_due = done_due[$] + 1;
+      done_due.push_back(last_done_due);
+    end
+  end
+
+  always @(negedge clk) begin
+    desc_done <= 1'b0;
+    if (done_due.size() > 0 && cyc >= done_due[0]) begin
+      desc_done <= 1'b1;
+      void'(done_due.pop_front());
     end
   end
 
