@@ -173,7 +173,11 @@ Descriptors
 
 Descriptors enter an 8-entry FIFO in slot order. A gap at the head leaves as
 ``chirp_done`` in the next cycle. A complete chirp at the head leaves one cycle
-after its last channel-vector write.
+after its last channel-vector write. The FIFO has no full check of its own.
+``brk_ingest`` counts the descriptors it has sent until their ``chirp_done``
+and sends none while eight are counted (``doc/ingest.rst``, Descriptors and
+admission), and the top-level checker asserts that this count covers the
+FIFO's.
 
 Complete chirps also push a 4-entry parameter FIFO when their descriptor
 arrives: the shift s - 4, the TX, the hop parity, whether the chirp is the

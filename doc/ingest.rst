@@ -85,9 +85,13 @@ Descriptors and admission
 
 Resolved slots enter a 16-entry queue one cycle after they are resolved. The
 head of the queue leaves as a descriptor on ``desc_valid`` one cycle after it
-is issued. A gap is issued as soon as it reaches the head. A complete chirp
-is issued only when it is admitted, which needs all of the following in the
-same cycle:
+is issued. Every slot needs room in the clutter filter's descriptor FIFO,
+which holds ``BRK_CLUT_DESC_DEPTH`` (8) descriptors. ``brk_ingest_desc``
+counts each descriptor from its issue until the ``desc_done`` pulse that
+returns it (``chirp_done_valid`` of ``brk_clutter``), and issues only while
+the count is below 8. A gap is issued as soon as it reaches the head and
+there is room. A complete chirp is issued only when it is admitted, which
+needs room and all of the following in the same cycle:
 
 * the read-out engine is idle,
 * the chirp's TX has no channel-vector group in use. The flag is set at
@@ -104,6 +108,10 @@ same cycle:
   (``doc/track.rst``, Channel-vector hold).
 
 A chirp that waits keeps its bank and holds back every later descriptor.
+Below the minimum spacing the slots that resolve while a chirp waits for its
+read-out are mostly OVERRUN gaps, and without the count they would pile up in
+the clutter filter behind the chirp in its clutter pass. At or above the
+minimum spacing the count never passes two.
 
 .. list-table::
    :header-rows: 1
