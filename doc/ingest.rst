@@ -85,9 +85,12 @@ Descriptors and admission
 
 Resolved slots enter a 16-entry queue one cycle after they are resolved. The
 head of the queue leaves as a descriptor on ``desc_valid`` one cycle after it
-is issued. A gap is issued as soon as it reaches the head. A complete chirp
-is issued only when it is admitted, which needs all of the following in the
-same cycle:
+is issued. The clutter filter keeps up to eight descriptors and returns each
+one with a ``desc_done`` pulse, in order. A slot can be issued only while
+fewer than eight of the slots issued before it are held, so a return in
+cycle d makes room for an issue from cycle d + 1. A gap is issued as soon as
+it reaches the head and there is room. A complete chirp is issued only when
+it is admitted, which needs room and all of the following in the same cycle:
 
 * the read-out engine is idle,
 * the chirp's TX has no channel-vector group in use. The flag is set at
@@ -103,7 +106,9 @@ same cycle:
   8. The tracker holds the chirps of later hops in this way
   (``doc/track.rst``, Channel-vector hold).
 
-A chirp that waits keeps its bank and holds back every later descriptor.
+A chirp that waits keeps its bank and holds back every later descriptor. A
+slot that waits for room holds back the slots behind it in the same way, and
+the queue limit then holds the windows (see Timeline holds).
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +216,10 @@ cycles with a tolerance of 16 and one sample set a cycle. A stub pulses
 ``cv_release`` 20 cycles after each chirp's last read-out point, tagged with
 that chirp's sample, one release a cycle. A second stub pulses
 ``bf_sample_start`` 8 cycles after the descriptor of each sample's last ramp,
-one a cycle, unless a scenario holds it. The scenarios are:
+one a cycle, unless a scenario holds it. A third stub returns every
+descriptor on ``desc_done`` in order, a gap 2 cycles and a chirp 4N + 40
+cycles after its ``desc_valid``, one a cycle, unless a scenario holds the
+returns. The scenarios are:
 
 * nominal hops with strobe jitter, clipped lanes, a held hop-power bank and
   held channel vectors (``cv_hold``), checking ``cfg_load`` and T_end
@@ -232,10 +240,21 @@ one a cycle, unless a scenario holds it. The scenarios are:
   the next stray strobe completes,
 * five samples held back from the beamformer stub, so that the next window
   opens and closes in the cycles after the first start,
+* returns held until eight descriptors are held, so that two chirps wait for
+  room and the gaps behind them fill the queue up to its limit (eight slots
+  in the large build, five samples in the small build), then let go one or
+  two at a time, each letting exactly one slot go in the cycle after it and
+  one more window open and close, and at last all at once,
+* a run stopped while two chirps wait for room, with ``busy`` high until the
+  returns go and both chirps read out after them,
 * a spacing of 0xFFFFF with a tolerance of 2, whose second window closes past
   2^20 cycles.
 
 Every descriptor is checked against the expected cause of its slot, and
 every read-out point is checked against the mean and window computed in the
-testbench from the specification's formulas. The checker asserts read-out
-contiguity, descriptor order and one descriptor for every resolved slot.
+testbench from the specification's formulas. Every descriptor of every
+scenario is also checked against the room rule of the specification, from
+the ``desc_valid`` and ``desc_done`` cycles. The checker asserts read-out
+contiguity, descriptor order and one descriptor for every resolved slot, and
+it covers a slot that waits for room in the clutter filter
+(``c_desc_room_wait``).

@@ -20,6 +20,7 @@ module tb_ingest #(
   localparam int RELEASE_DELAY = 20;
   localparam int START_DELAY = 8;
   localparam int CLUTTER_DELAY = 4 * N + 40;
+  localparam int CLUTTER_ROOM = 8;
   localparam longint CYCLE_BUDGET = 4_000_000;
 
   // Clock, reset and cycle count
@@ -307,8 +308,11 @@ module tb_ingest #(
   end
 
   // Return each descriptor from the clutter filter in order, a gap two cycles
-  // after it arrives and a chirp after its clutter pass
-  longint done_due[$];
+  // after it arrives and a chirp after its clutter pass. While the test holds
+  // the returns, only those it grants go, one a cycle.
+  bit     done_hold = 0;
+  int     done_grant = 0;
+  longint done_due      [$];
   longint last_done_due = 0;
 
   always @(posedge clk) begin
@@ -321,10 +325,36 @@ module tb_ingest #(
 
   always @(negedge clk) begin
     desc_done <= 1'b0;
-    if (done_due.size() > 0 && cyc >= done_due[0]) begin
+    if (done_due.size() > 0 && cyc >= done_due[0] && (!done_hold || done_grant > 0)) begin
       desc_done <= 1'b1;
       void'(done_due.pop_front());
+      if (done_hold) done_grant--;
     end
+  end
+
+  // Room in the clutter filter. A slot issued in cycle i, whose descriptor
+  // leaves in i + 1, needs fewer than eight slots issued before cycle i that
+  // have not returned before cycle i. While the test watches the issue, every
+  // return must let exactly one slot go in the cycle after it.
+  bit       room_watch = 0;
+  longint   issued_total = 0;
+  longint   returned_total = 0;
+  longint   returned_before_issue = 0;
+  longint   done_cycles           [$];
+  bit [1:0] done_delay = '0;
+
+  always @(posedge clk) begin
+    if (desc_valid && issued_total - returned_before_issue >= CLUTTER_ROOM)
+      fail($sformatf(
+           "descriptor issued with %0d earlier ones held", issued_total - returned_before_issue));
+    if (room_watch && desc_valid != done_delay[1])
+      fail(desc_valid ? "descriptor issued without a return before it" :
+               "no descriptor in the cycle after the issue that a return allowed");
+    returned_before_issue = returned_total;
+    issued_total += desc_valid;
+    returned_total += desc_done;
+    if (desc_done) done_cycles.push_back(cyc);
+    done_delay = {done_delay[0], desc_done};
   end
 
   // Start each slow-time sample in the beamformer a few cycles after the
@@ -617,6 +647,15 @@ module tb_ingest #(
     end
     $display("[%0d] %s done: %0d descriptors, %0d read-outs, %0d failures so far", cyc, name,
              desc_count, readout_count, failures);
+  endtask
+
+  // Let count held returns go, one a cycle, and give the cycle of the first
+  task automatic grant_returns(input int count, output longint first);
+    int seen;
+    seen = done_cycles.size();
+    done_grant = count;
+    while (done_cycles.size() < seen + count) @(negedge clk);
+    first = done_cycles[seen];
   endtask
 
   // Nominal hops with jitter, clipped lanes, a held hop-power bank and bit-exact read-out
@@ -1031,6 +1070,121 @@ module tb_ingest #(
     stop_run("sample limit", held + 5);
   endtask
 
+  // The clutter filter returns nothing until eight descriptors are held, so
+  // two chirps wait for room and the gaps behind them fill the queue up to
+  // its limit, then the returns go one or two at a time and at last all
+  task automatic scenario_desc_room();
+    localparam int RESUME = 24;
+    longint t0;
+    longint done_at;
+    longint lift;
+    longint expect_missing[$];
+    int     waiting;
+    int     first_missing;
+    $display("[%0d] clutter filter full", cyc);
+
+    // Wait for the returns of the last run, which the hold would keep
+    while (done_due.size() > 0) @(negedge clk);
+    start_run();
+    t0 = cyc + 40;
+    done_hold = 1;
+
+    // Schedule two gaps among the first eight slots, two chirps that wait
+    // for room, then nothing until the resumed chirps
+    schedule_slots(t0, 0, 4);
+    schedule_slots(t0 + 6 * SP, 6, 4);
+    schedule_slots(t0 + RESUME * SP, RESUME, 4);
+    expect_cause[4] = GAP_MISSING;
+    expect_cause[5] = GAP_MISSING;
+    for (int k = 10; k < RESUME; k++) expect_cause[k] = GAP_MISSING;
+    expect_err[ERR_MISSING] = RESUME - 8;
+    skip_delay[8] = 1;
+    skip_delay[9] = 1;
+    check_delay = 1;
+
+    // Expect the windows held once the waiting slots reach the queue limit,
+    // eight slots in the large build and five samples in the small build
+    waiting = (NUM_TX == 2) ? 8 : 5;
+    wait_cycle(t0 + (8 + waiting + 2) * SP);
+    if (desc_count != CLUTTER_ROOM)
+      fail($sformatf("%0d descriptors with no return, expected %0d", desc_count, CLUTTER_ROOM));
+    if (err_count[ERR_MISSING] != waiting)
+      fail($sformatf("%0d MISSING gaps before the windows were held, expected %0d",
+                     err_count[ERR_MISSING], waiting));
+    $display("[%0d] %0d descriptors held, %0d slots waiting", cyc, desc_count, waiting);
+
+    // Let one return go for each waiting chirp, a read-out apart, then two in
+    // consecutive cycles for two gaps. Each issue lets one more window open
+    // in the cycle after the slot or its sample leaves the count, and it
+    // closes in the next cycle.
+    room_watch = 1;
+    lift = (NUM_TX == 2) ? 2 : 3 + START_DELAY;
+    first_missing = err_cycles[ERR_MISSING].size();
+    for (int chirp = 0; chirp < 2; chirp++) begin
+      grant_returns(1, done_at);
+      expect_missing.push_back(done_at + lift + 2);
+      wait_cycle(done_at + 2 * N + 64);
+    end
+    grant_returns(2, done_at);
+    expect_missing.push_back(done_at + lift + 2);
+    expect_missing.push_back(done_at + lift + 5);
+    wait_cycle(done_at + 2 * N + 64);
+    room_watch = 0;
+    if (err_cycles[ERR_MISSING].size() - first_missing != expect_missing.size()) begin
+      fail($sformatf("%0d MISSING gaps after four returns, expected %0d",
+                     err_cycles[ERR_MISSING].size() - first_missing, expect_missing.size()));
+    end else begin
+      foreach (expect_missing[i])
+        if (err_cycles[ERR_MISSING][first_missing+i] != expect_missing[i])
+          fail($sformatf("MISSING %0d after the returns at %0d, expected %0d", i,
+                         err_cycles[ERR_MISSING][first_missing+i], expect_missing[i]));
+    end
+    $display("[%0d] four returns issued %0d descriptors", cyc, desc_count - CLUTTER_ROOM);
+
+    // Let every return go and take the resumed chirps
+    done_hold  = 0;
+    done_grant = 0;
+    wait_cycle(t0 + (RESUME + 3) * SP + N + 40);
+    stop_run("clutter filter full", RESUME + 4);
+  endtask
+
+  // Stop the run while two chirps wait for room, then let the returns go
+  task automatic scenario_desc_room_stop();
+    longint t0;
+    int     seen;
+    $display("[%0d] stop while the clutter filter is full", cyc);
+
+    // Wait for the returns of the last run, which the hold would keep
+    while (done_due.size() > 0) @(negedge clk);
+    start_run();
+    t0 = cyc + 40;
+    done_hold = 1;
+    schedule_slots(t0, 0, 10);
+    skip_delay[8] = 1;
+    skip_delay[9] = 1;
+    check_delay = 1;
+    wait_cycle(t0 + 9 * SP + N + 40);
+    run <= 1'b0;
+
+    // Expect busy to stay high with nothing issued while the returns are held
+    repeat (4 * N) begin
+      @(negedge clk);
+      if (!busy) begin
+        fail("busy fell while two chirps wait for room");
+        break;
+      end
+    end
+    if (desc_count != CLUTTER_ROOM)
+      fail($sformatf("%0d descriptors with no return, expected %0d", desc_count, CLUTTER_ROOM));
+
+    // Expect the first waiting chirp admitted in the cycle after the first return
+    seen = done_cycles.size();
+    done_hold = 0;
+    while (done_cycles.size() == seen) @(negedge clk);
+    expect_admit[8] = done_cycles[seen] + 1;
+    stop_run("stop while full", 10);
+  endtask
+
   initial begin
     $display("tb_ingest: NUM_TX %0d, N %0d, spacing %0d, tolerance %0d", NUM_TX, N, SP, TOL);
     repeat (5) @(negedge clk);
@@ -1053,6 +1207,8 @@ module tb_ingest #(
     end
     scenario_wrong_tx_run();
     scenario_sample_hold();
+    scenario_desc_room();
+    scenario_desc_room_stop();
     scenario_long_spacing();
     if (failures == 0) begin
       $display("PASS tb_ingest (%0d cycles)", cyc);
