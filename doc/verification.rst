@@ -345,7 +345,8 @@ Cover points
 
 The testbench prints a count for each cover point at the end of a run. The
 bound checker adds cover properties for a stalled record, a stalled column
-and a rising ``irq``.
+and a rising ``irq``, and the ingest checker one for a slot that waits for
+room in the clutter filter.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +370,8 @@ and a rising ``irq``.
    * - Rising ``irq``
      - Every top-level test that releases a hop, because the plant sets
        ``IRQ_ENABLE`` to 0xF
+   * - A slot that waits for room in the clutter filter (``c_desc_room_wait``)
+     - ``ingest_small``, ``ingest_large``
 
 Chirp cause 4 (OVERRUN) and the released-late flag need a ramp spacing below
 the minimum. They are reached by the paced corner cases

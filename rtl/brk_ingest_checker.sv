@@ -22,6 +22,7 @@ module brk_ingest_checker #(
     input wire                   hop_end_valid,
     input wire                   cfg_load,
     input wire [            4:0] queue_count,
+    input wire [            3:0] desc_held,
     input wire [            3:0] rec_valid,
     input wire                   acq_write,
     input wire                   acq_write_bank,
@@ -154,6 +155,11 @@ module brk_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) queue_count <= QUEUE_DEPTH)
   else $error("descriptor queue overflow, %0d entries", queue_count);
 
+  // A slot waits for room in the clutter filter
+  c_desc_room_wait :
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset)
+      queue_count != 5'd0 && desc_held == `BRK_CLUT_DESC_DEPTH);
+
   // Chirp banks
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
@@ -232,6 +238,7 @@ bind brk_ingest brk_ingest_checker #(
     .hop_end_valid  (hop_end_valid),
     .cfg_load       (cfg_load),
     .queue_count    (u_desc.count_reg),
+    .desc_held      (u_desc.held_reg),
     .rec_valid      (rec_valid),
     .acq_write      (u_acq.write_reg),
     .acq_write_bank (u_acq.write_bank_reg),
