@@ -1432,7 +1432,8 @@ cycle after it opens if that is later. Strobes before it opens are EARLY, and
 a strobe in the cycle in which it opens lies in the window.
 
 A slot that waits for room in the clutter filter holds the slots behind it,
-so the first count holds the windows while the clutter filter is full. The
+and these counts then hold the windows until the clutter filter has room
+again. The
 sample count keeps the beamformer's queue of eight samples from
 overflowing. While the timeline is held, only the acquiring slot and a window
 that is already open can still resolve. Counting from the last cycle that is
