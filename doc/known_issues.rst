@@ -137,20 +137,25 @@ other kind is not excused.
        rule from the ports.
    * - Hop without a pending-hop entry
      - Test gap
-     - No test reaches a hop that finds both pending-hop entries taken. Its
-       ``EVT_DROP`` set cycle, its count beside a record dropped in the same
-       cycle and its term in the fall of ``BUSY`` after a stop are specified
-       from the RTL, and no test in ``make test`` runs them. A paced case that
-       reaches it fails in the model. Such a hop also gets no
+     - No test reaches a hop that finds both pending-hop entries taken, and
+       the rules of the specification keep it from happening. A hop finds
+       both taken only if T_end(h) - T_end(h - 2) < L_DEC + 4S - 4, which is
+       5,148 cycles in the large build and 2,436 in the small build. The
+       queue limit takes up a hop's last slot only while fewer than five
+       samples wait for the beamformer, so samples 0 to 9 (large) or 0 to 7
+       (small) of the hop have started by T_end(h), and the first sample of a
+       hop starts after F(h - 1) + 4. Hence T_end(h) - T_end(h - 2) is above
+       18,560 and 3,922 cycles at any ``RAMP_SPACING``. This bound was worked
+       out by reading the rules and the RTL, and no proof covers it. The
+       all-gap runs at a spacing of 60 cycles of both builds, the case nearest
+       the bound, reached two entries taken at most. The hop's ``EVT_DROP``
+       set cycle, its count beside a record dropped in the same cycle and its
+       term in the fall of ``BUSY`` after a stop are specified from the RTL,
+       and no test runs them. Such a hop would also get no
        ``decisions_done`` pulse (``doc/event.rst``, Overload), while the
        Decide phase of ``brk_track`` waits for one after every hop with a
-       tracker run (``decided_reg``). The tracker would then stay in that
-       phase with ``busy`` high until a later pulse, which may belong to an
-       earlier hop still being decided, or never come, because the next hop's
-       beamforming waits for the swap that the tracker holds back. If none
-       comes, ``BUSY`` never falls and only a reset ends the run. The
-       specification's Y(h) does not allow for this wait. It was found by
-       reading the RTL, and no simulation has reached it.
+       tracker run (``decided_reg``), so only a reset would end the run if
+       the bound were ever broken.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The
