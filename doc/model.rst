@@ -280,6 +280,14 @@ the cycle in which each chirp bank is free again and predicts every OVERRUN
 gap. The release of each hop follows the beamformer's end of the hop, and a
 hop released after T_end(h) + L_DEC carries the late flag and sets ``LATE``.
 
+Slots are issued in slot order, at most one a cycle. The model keeps the
+cycle d in which every issued slot reaches the beamformer, and it issues no
+slot, gap or chirp, before the first cycle in which fewer than eight earlier
+slots have a d at or after that cycle. This is the room of the clutter
+filter's descriptor queue. A gap is issued in the first cycle this allows,
+and a chirp in the first cycle in which the room and its admission
+conditions below all hold.
+
 Each TX has one channel-vector group. A chirp's admission takes its TX's
 group for the chirp's slow-time sample, and the chirp of that TX admitted
 next waits for the release of exactly that sample. A gap takes no group, so
@@ -311,6 +319,8 @@ in which both counts are below their limits of eight and five, but not before
 the second cycle after a MISSING or WRONG_TX gap in the window before it.
 A window so held past E(k) + TOL is open in its opening cycle alone, and a
 strobe in that cycle lies in it. Re-anchoring is skipped in a cycle in which either count is at its limit.
+A slot that waits for room in the clutter filter has not been issued, so it
+counts toward the first limit.
 
 A paced case fails in the model when more than eight samples would wait for
 the beamformer, when 128 or more slow-time samples are issued and not yet
@@ -321,9 +331,10 @@ The self-test group ``timeline`` checks the pacing against cycles worked out
 by hand: the admissions of both builds at a spacing below the minimum, a gap
 sample that frees nothing in the small build, a gap sample that frees the
 live ramp of its pair in the large build, the release of a hop's last
-sample after 0 and 3 kept peaks with the table-ready time that follows, a
-TX sequence restarted on the ramp grid and re-acquired on the third wrong-TX
-strobe, the windows of gaps every 60 cycles held until the fifth sample ahead
+sample after 0 and 3 kept peaks with the table-ready time that follows,
+gaps queued behind a chirp that wait for room in the clutter filter until the
+eighth slot back has reached the beamformer, a TX sequence restarted on the
+ramp grid and re-acquired on the third wrong-TX strobe, the windows of gaps every 60 cycles held until the fifth sample ahead
 of them has started in the beamformer, and the hold H(h) of a hop that ends
 on a gap, which keeps the next hop's first chirp waiting in both builds and
 its TX1 chirp in the large build. No self-test or case reaches the limit of

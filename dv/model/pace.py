@@ -8,6 +8,7 @@ from common import ModelError
 K_CLUT = {"small": 38, "large": 45}
 QUEUE_LIMIT = 8
 SAMPLE_LIMIT = 5
+DESCRIPTOR_ROOM = 8
 BF_QUEUE = 8
 PENDING_HOPS = 2
 RELEASE_TAGS = 128
@@ -33,6 +34,7 @@ class Pace:
         self.last_issue = None
         self.last_admit = None
         self.last_d = None
+        self.held_d = []
         self.owner = {}
         self.sample_issue = {}
         self.sample_d = {}
@@ -55,6 +57,7 @@ class Pace:
         """Issue one resolved slot. Returns the admission cycle of a complete chirp."""
         k = slot.k
         earliest = cycle + 2 if self.last_issue is None else max(cycle + 2, self.last_issue + 1)
+        earliest = max(earliest, self._room_from())
         if slot.gap:
             issue = earliest
             d = issue + 3 if self.last_d is None else max(issue + 3, self.last_d + 1)
@@ -73,11 +76,21 @@ class Pace:
         self.sample_issue.setdefault(16 * slot.hop + slot.sample, issue)
         self.last_issue = issue
         self.last_d = d
+        self.held_d.append(d)
         if slot.tx == self.build.num_tx - 1:
             self._sample(slot, d)
             m = 16 * slot.hop + slot.sample
             self.queued_samples.append((cycle, self.b[m]))
         return None if slot.gap else issue
+
+    def _room_from(self):
+        """First cycle in which fewer than eight issued slots still hold a clutter descriptor."""
+        if self.last_issue is None:
+            return -math.inf
+        self.held_d = [d for d in self.held_d if d > self.last_issue]
+        if len(self.held_d) < DESCRIPTOR_ROOM:
+            return -math.inf
+        return sorted(self.held_d)[len(self.held_d) - DESCRIPTOR_ROOM] + 1
 
     def _admit(self, slot, earliest):
         build = self.build

@@ -623,6 +623,18 @@ def test_timeline():
     check([pace.release(m) for m in range(2)] == [3995, 6688],
           f"large releases {[pace.release(m) for m in range(2)]}")
 
+    step("paced read-out: a slot waits for room in the clutter filter")
+    pace, add = pace_feed("large", {})
+    add(0, 100, False)
+    for k in range(1, 10):
+        add(k, 199 + k, True)
+    issues = [pace.slots[k][1] for k in range(10)]
+    # Chirp 0 holds its descriptor until d = 102 + 2092 = 2194 and gap k until
+    # 2194 + k, so gap 8 finds eight held until 2195 and gap 9 until 2196.
+    # A gap's d then follows the slot before it.
+    check(issues == [102] + list(range(202, 209)) + [2195, 2196], f"issues {issues}")
+    check([pace.sample_d[m] for m in (3, 4)] == [2201, 2203], f"d {pace.sample_d}")
+
     step("paced read-out: the tracker's angle reads hold the last sample of a hop")
     tracker = dict(track_en=1, guard=7, train=15, max_det=8)
     for peaks, release in ((3, 46359), (0, 46345)):
