@@ -169,6 +169,14 @@ other kind is not excused.
        restart while the pipeline may still be busy.
        ``test-top-dr-enable-restart`` therefore gives the model the enable
        write at a later cycle that yields the same outputs.
+   * - Fall of ``BUSY`` below the minimum spacing
+     - Test gap
+     - The stop cases below the minimum spacing check only that ``BUSY``
+       falls within a bound of twice a worst case (``doc/verification.rst``,
+       Timeline cases), because the model does not time ``BUSY``. In
+       ``test-top-large-desc-queue-stop`` the bound is 77,226 cycles and
+       ``BUSY`` reads low 5,582 cycles after the stop, so a fall up to
+       71,644 cycles later would still pass.
    * - Mutants M12 and M29
      - Weakness
      - Both are proved equivalent under an input rule, because eqy cannot

@@ -183,9 +183,13 @@ Scoreboards
      - ``exp_status.txt``, and ``irq`` against the status and enables
 
 A line that differs prints its first differing fields. The testbench also
-checks that a gap writes no channel vector, that ``chirp_done`` follows the
-last ``obs_cv`` write by one cycle, and that the first and last flags of each
-descriptor agree with its sample and TX.
+checks that every complete chirp has written exactly its 4B channel-vector
+words since the complete chirp before it and that no word follows the last
+chirp, so a gap writes none, that ``chirp_done`` follows the last ``obs_cv``
+write by one cycle, and that the first and last flags of each descriptor
+agree with its sample and TX. A gap's ``chirp_done`` closes no channel
+vectors, because its turn can fall in the first cycles of the next chirp's
+writes.
 
 In ``act_chirps.txt`` the last field is the last-sample cycle implied by the
 first chirp's latency, and in ``act_timing.txt`` it is the cycle of each
@@ -714,22 +718,28 @@ hop does.
 Timeline cases
 ~~~~~~~~~~~~~~
 
-These tests take four timeline rules to the top level: a TX sequence that
+These tests take five timeline rules to the top level: a TX sequence that
 restarts on the ramp grid, the widest ramp spacing, windows held back so that
-the beamformer's queue never overflows, and a strobe in the only cycle of a
-held window that opens late. ``dv/tests/make_timeline_cases.py``
+the beamformer's queue never overflows, a strobe in the only cycle of a held
+window that opens late, and slots held until the clutter filter has room for
+their descriptors. ``dv/tests/make_timeline_cases.py``
 writes their case files, and ``dv/tb/timeline.mk`` registers them. Every
 output is compared with the model, and the cases below the minimum spacing
 run it paced.
 
-The two stop cases set ``busy_bound`` in ``case.txt``. After the closing
+The three stop cases set ``busy_bound`` in ``case.txt``. After the closing
 stop, the testbench reads ``STATUS`` every three cycles until BUSY reads low,
 which must happen within the bound, and then writes ``CTRL.ENABLE``. RUNNING
 must read high within 64 cycles of that write, and a second write stops the
 new run. The specification gives no BUSY figure below the minimum spacing,
 so the bound is twice the worst case at the minimum spacing (L_DEC + 4S - 1)
 plus nine beamformer passes: 6,732 cycles in the small build and 21,084 in
-the large build.
+the large build. In ``top-large-desc-queue-stop`` each of the nine slow-time
+samples that can wait at the stop (eight slots holding a descriptor, eight
+waiting for issue, the acquiring slot and an open window) can take the
+read-out of both chirps, the chirp path and a beamformer pass before it frees
+the next sample's group, 3,718 cycles, so the bound is twice the worst case
+at the minimum spacing plus nine of these: 77,226 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -782,6 +792,29 @@ the large build.
        these strobes fall in TX1 windows that open two cycles after a gap. A
        strobe in the cycle before an opening and one in the cycle after it
        are EARLY.
+   * - ``top-large-desc-queue``
+     - 3
+     - 87,804
+     - Reset values but every slot manual (range start 10 s, span 8, angle
+       0), ``RAMP_SPACING`` 556 and ``RAMP_TOL`` 4, every ramp on the grid.
+       Chirps wait for their read-out and the OVERRUN gaps queue behind
+       them, so the clutter filter's eight descriptors fill and slots 13, 43
+       and 73 wait for room, which holds the windows. The run stops after
+       the last sample set of hop 2.
+   * - ``top-large-desc-queue-chirp``
+     - 3
+     - 86,284
+     - The same at ``RAMP_SPACING`` 540, where the chirps of slots 30 and 68
+       also wait 43 cycles for room and their admissions are checked to the
+       cycle.
+   * - ``top-large-desc-queue-stop``
+     - 4
+     - 120,978
+     - Every slot manual, gaps every 60 cycles for one hop, then
+       ``RAMP_SPACING`` 556, ``RAMP_TOL`` 4 and ``REANCHOR`` 2 with ramps at
+       556. The timeline re-anchors on them, and the run stops while slot
+       71 waits for room. BUSY falls within the bound and a new start raises
+       RUNNING.
 
 Stress cases
 ~~~~~~~~~~~~

@@ -830,18 +830,21 @@ module tb_rsp #(
       hp_hop = hop;
     end
 
+    // A gap's turn can fall in the first cycles of the next chirp's writes,
+    // so the writes stay with the next complete chirp, which must have
+    // written exactly its own words. A gap that writes shows up there.
     if (gap) begin
-      if (cv_writes != 0) begin
-        $display("ERROR: gap slot of hop %0d sample %0d wrote %0d channel-vector words",
-                 hop, sample, cv_writes);
-        errors++;
-      end
       line = $sformatf("%0d %0d %0d 1 %0d %1h %0d -1", hop, sample, tx, cause, clip, sample_gap);
     end else begin
       hp_complete++;
       hp_snapshot_at = cycle + HP_SETTLE;
       hp_snapshot_hop = hop;
       line = "";
+      if (cv_writes != 4 * NUM_BINS) begin
+        $display("ERROR: chirp of hop %0d sample %0d has %0d channel-vector words, not %0d",
+                 hop, sample, cv_writes, 4 * NUM_BINS);
+        errors++;
+      end
       if (cv_last_cycle != cycle - 1) begin
         $display("ERROR: chirp_done of hop %0d sample %0d at cycle %0d, last obs_cv write at %0d",
                  hop, sample, cycle, cv_last_cycle);
@@ -886,6 +889,10 @@ module tb_rsp #(
 
     // The sample-gap flag is defined on the last ramp of a sample only
     score("chirps", exp_chirps, line, fd_chirps, (tx == NUM_TX - 1) ? -1 : 6);
+    if (!gap) clear_cv();
+  endtask
+
+  task automatic clear_cv();
     for (int a = 0; a < NUM_CH * NUM_BINS; a++) cv_written[a] = 1'b0;
     cv_writes = 0;
   endtask
@@ -907,6 +914,8 @@ module tb_rsp #(
         for (int r = 0; r < NUM_BINS; r++) hp_snapshot[r] = hp_value[hp_snapshot_hop % 2][r];
         if (hp_score_pending) score_hop_power();
       end
+    end else begin
+      clear_cv();
     end
   end
 
@@ -1165,6 +1174,10 @@ module tb_rsp #(
       errors++;
       $display("ERROR: %0d timed reads not made, the first at cycle %0d",
                read_setup.size() - read_next, read_setup[read_next]);
+    end
+    if (cv_writes != 0) begin
+      errors++;
+      $display("ERROR: %0d channel-vector words written after the last chirp", cv_writes);
     end
     if (pending() > 0) begin
       errors++;

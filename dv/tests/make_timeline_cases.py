@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the top-level timeline cases of the restart, window-age and queue-hold rules"""
+"""Write the top-level timeline cases of the restart, window-age, queue-hold and descriptor-room rules"""
 
 import argparse
 import json
@@ -15,7 +15,18 @@ SLOTS = {"small": 2, "large": 8}
 CHANNELS = {"small": 4, "large": 8}
 RAMPS_PER_HOP = {"small": 16, "large": 32}
 MIN_SPACING = {"small": 1920, "large": 2761}
+K_CLUT = {"small": 38, "large": 45}
 FIRST_STROBE = 64
+
+# Spacings of the descriptor-queue cases. At 556 the slots that wait for room
+# in the clutter filter are gaps, at 540 the chirps of slots 30 and 68 wait as
+# well, 43 cycles each in the paced model.
+DESC_SPACING = 556
+DESC_CHIRP_SPACING = 540
+
+# Ramps at 556 before the stop and the cycles from the last strobe to it, so
+# that the stop comes while slot 71 waits for room in the paced model
+DESC_STOP = (38, 700)
 
 # Strobes of the late-window cases as (cycle, TX index, sample sets). Each cycle
 # is the opening cycle of a held window after E(k) + TOL in the paced model's
@@ -134,11 +145,71 @@ def late_window(build):
     return case
 
 
+def manual_slots(build):
+    """Every slot manual, range start 10 s, span 8, angle 0."""
+    return [{"name": f"SLOT_CFG{slot}",
+             "value": {"manual": 1, "range_start": 10 * slot, "span": 8, "angle": 0}}
+            for slot in range(SLOTS[build])]
+
+
+def desc_queue(build, spacing, hops):
+    """Ramps below the minimum spacing with every slot manual, so the clutter filter's descriptors fill."""
+    case = base(build, 86, hops)
+    case.update({"spacing": spacing, "tol": 4, "registers": manual_slots(build),
+                 "flags": {"paced": 1}})
+
+    # Stop just after the last sample set. The plant's stop half a spacing
+    # later would follow the close of the next slot's window, SP - N + TOL + 1
+    # cycles on, and that slot lies beyond the case's hops.
+    case["end"] = FIRST_STROBE + (hops * RAMPS_PER_HOP[build] - 1) * spacing + N[build] + 8
+    return case
+
+
+def desc_queue_stop(build, gap_hops, kept, after):
+    """Gaps every 60 cycles, then `kept` ramps at spacing 556, a stop `after` cycles after the last strobe."""
+    ramps = RAMPS_PER_HOP[build]
+    first = gap_hops * ramps
+    hops = gap_hops + -(-kept // ramps) + 1
+    case = gap_phase(build, 87, hops, first - 1)
+    del case["auto_slots"]
+    case["spacing_changes"] = [{"ramp": first, "spacing": DESC_SPACING}]
+
+    # Write the new spacing during the gaps, for the next hop's load
+    at = FIRST_STROBE + 60 * ramps // 2
+    case["registers"] = manual_slots(build) + [
+        {"at": at, "name": "RAMP_SPACING", "value": DESC_SPACING},
+        {"at": at + 4, "name": "RAMP_TOL", "value": 4},
+        {"at": at + 8, "name": "REANCHOR", "value": 2}]
+
+    # Leave out the ramps after the last kept one
+    case["faults"].append({"type": "stop", "ramp": first + kept - 1, "keep": N[build],
+                           "count": hops * ramps - first - kept + 1})
+    case["end"] = FIRST_STROBE + 60 * (first - 1) + DESC_SPACING * kept + after
+
+    # Bound the fall of BUSY by the worst case at the minimum spacing plus the
+    # drain of nine slow-time samples, doubled. At the stop at most eight slots
+    # hold a descriptor and at most ten wait for issue (eight under the queue
+    # limit, then the acquiring slot and an open window). Each sample can take
+    # the read-out of both chirps, the chirp path and a beamformer pass before
+    # the release that frees the next sample's group.
+    sample = (2 * N[build] + 1) + (4 * N[build] + K_CLUT[build] - 1) + \
+        (SLOTS[build] * (8 * CHANNELS[build] + 8) + 23) + 2
+    bound = 2 * (decision_latency(build) + 4 * SLOTS[build] - 1 + 9 * sample)
+    case["flags"]["busy_bound"] = bound
+
+    # Leave the watchdog room for a BUSY that falls at the bound
+    case["budget"] = case["end"] + bound + 20000
+    return case
+
+
 CASE_MAKERS = {}
 for build in ("small", "large"):
     CASE_MAKERS[f"{build}_bf_overflow"] = (lambda b: lambda: bf_overflow(b))(build)
     CASE_MAKERS[f"{build}_bf_overflow_stop"] = (lambda b: lambda: bf_overflow_stop(b))(build)
     CASE_MAKERS[f"{build}_late_window"] = (lambda b: lambda: late_window(b))(build)
+CASE_MAKERS["large_desc_queue"] = lambda: desc_queue("large", DESC_SPACING, 3)
+CASE_MAKERS["large_desc_queue_chirp"] = lambda: desc_queue("large", DESC_CHIRP_SPACING, 3)
+CASE_MAKERS["large_desc_queue_stop"] = lambda: desc_queue_stop("large", 1, *DESC_STOP)
 CASE_MAKERS["large_tx_restart"] = lambda: tx_restart("large")
 CASE_MAKERS["small_long_spacing"] = lambda: long_spacing("small")
 
