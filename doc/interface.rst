@@ -1587,7 +1587,9 @@ so their names and timing are kept stable.
    * - ``chirp_done_valid``, ``chirp_done_desc``
      - 1, 52
      - A slot's chirp-path work is complete: one cycle after its last
-       ``obs_cv`` write for a complete chirp, or the gap's turn for a gap
+       ``obs_cv`` write for a complete chirp, or the gap's turn for a gap,
+       which can fall among the first ``obs_cv`` writes of the next complete
+       chirp
    * - ``obs_ring_valid``, ``obs_ring_addr``, ``obs_ring_data``
      - 1, log2(S) + 7, 49
      - A ring sample is written at address slot x 128 + ring index, real
