@@ -667,7 +667,8 @@ Faults found at the ports
 -------------------------
 
 Runs at the top-level ports found the faults below in the ingest timeline,
-the beamformer's sample queue and the tracker's run condition. Each was fixed
+the beamformer's sample queue, the clutter filter's descriptor FIFO and the
+tracker's run condition. Each was fixed
 at its cause in the RTL, and the specification and the model were changed with
 it where the rule itself changed.
 
@@ -725,6 +726,31 @@ it where the rule itself changed.
        ``test-top-small-bf-overflow-stop`` and
        ``test-top-large-bf-overflow-stop`` (BUSY after the stop, then a new
        start), ``test-ingest_small`` and ``test-ingest_large`` (sample limit)
+   * - TL-4
+     - Large build, reset values except ``RAMP_SPACING`` 556 and
+       ``RAMP_TOL`` 4, all eight slots manual (range start 10 s, span 8,
+       angle 0), ramps every 556 cycles with alternating TX. The chirps
+       waited for their read-out, 2N + 1 cycles apart, and the slots that
+       resolved meanwhile became OVERRUN gaps issued behind them. While the
+       chirp of slot 5 was still in its clutter pass, the gap of slot 13
+       became the ninth descriptor in the eight-entry FIFO of
+       ``brk_clutter`` and overwrote its head. No record or column left the
+       block again, and after a stop ``BUSY`` stayed high until a reset.
+       Every spacing from 539 to 600 cycles did the same.
+     - Serious
+     - ``brk_ingest`` counts the descriptors it has issued until
+       ``brk_clutter`` returns each one with ``chirp_done``, and issues a slot
+       only while fewer than eight are held. A slot that waits for room holds
+       the slot queue, and the queue limit holds the windows (specification
+       changed, Below the minimum spacing, Slot queue). The other FIFOs and
+       queues of the block were then checked against the specification's
+       rules by reading the RTL. Each has a room check, drops whole items with
+       an error, or is bounded by those rules.
+     - ``test-top-large-desc-queue``, ``test-top-large-desc-queue-chirp``
+       (chirps delayed for room), ``test-top-large-desc-queue-stop`` (a stop
+       while a slot waits for room, ``BUSY``, then a new start),
+       ``test-ingest_small`` and ``test-ingest_large`` (clutter filter full,
+       stop while full), ``formal-ingest``
    * - P-1
      - Either build, ``TRACK_EN`` with ``MAX_DET`` 2, ``BIRTH`` 2 and
        ``DEATH`` 8, one walker at 1 to 3 m, ramps at the minimum spacing
