@@ -36,8 +36,9 @@ s_apb ──► registers: shadow and active sets, status, counters             
   samples and its input energy,
   features (energies, centroid, spread, 10% and 90% envelopes, swing) and a
   fall state machine with hysteresis and timers in hops.
-- Channel-vector groups owned by their slow-time sample, and ramp windows
-  held while the beamformer falls behind, so that below the minimum ramp
+- Channel-vector groups owned by their slow-time sample, and slots and ramp
+  windows held while the clutter filter or the beamformer falls behind, so
+  that below the minimum ramp
   spacing chirps become gaps and hops are released late, never with
   corrupted data and never waiting for good.
 - APB4 registers with shadow sets applied at hop boundaries and reset values
