@@ -38,9 +38,8 @@ s_apb ──► registers: shadow and active sets, status, counters             
   fall state machine with hysteresis and timers in hops.
 - Channel-vector groups owned by their slow-time sample, and slots and ramp
   windows held while the clutter filter or the beamformer falls behind, so
-  that below the minimum ramp
-  spacing chirps become gaps and hops are released late, never with
-  corrupted data and never waiting for good.
+  that below the minimum ramp spacing chirps become gaps and hops are
+  released late, never with corrupted data and never waiting for good.
 - APB4 registers with shadow sets applied at hop boundaries and reset values
   at the detection operating point, so that software that sets only the
   enables gets the measured detection figures. AXI4-Stream record and column
