@@ -840,7 +840,7 @@ not part of ``make test``, and the row below gives the figures of its run.
        the top at both corners, and ``make pnr-report`` fails on their
        negative slack. On the layouts of the present RTL both builds meet
        hold at both corners and setup at the fast corner, and miss setup at
-       the slow corner by 1,224.9 ps (small) and 1,314.4 ps (large). The
+       the slow corner by 1,281.6 ps (small) and 1,275.5 ps (large). The
        worst path runs from the registered hop event of ``brk_ingest``
        through ``busy`` of ``brk_track``, ``pipeline_busy``, ``run_start``
        and the ``cfg_load`` of ``brk_ingest`` into the active set of

@@ -88,8 +88,8 @@ fails unless the summary line reports every output known.
 Results
 -------
 
-Both runs were made on the RTL of this release (the netlists of commit
-``4d8b10d``), synthesized by the target. The small netlist holds 4
+Both runs were made on commit ``8cd2497``, on the netlists that ``make
+synth`` wrote at that commit (``doc/timing.rst``). The small netlist holds 4
 ``fakeram7_256x34``, 6 ``fakeram_256x64``, 14 ``fakeregfile_128x64`` and 1
 ``fakeregfile_64x64`` macros, and the large one 16, 14, 32 and 1. Run times
 are for the simulation alone on a shared eight-core machine, and they vary
@@ -105,18 +105,18 @@ with its load.
      - Simulation time
      - Measured by
    * - ``small_reset``
-     - 203,532 and 51,243
+     - 204,262 and 51,247
      - 2 records, 1 column, status, decision latency of 1 hop (2,432
        cycles)
      - PASS
-     - 692 s
+     - 86 s
      - ``make gls-small``
    * - ``large_pair_gap``
-     - 245,951 and 60,279
+     - 246,872 and 60,283
      - 24 records, 6 columns, status, decision latency of 3 hops (5,120
        cycles)
      - PASS
-     - 326 s
+     - 170 s
      - ``make gls-large``
 
 In both runs the seven control outputs were known from the first reset edge

@@ -246,17 +246,17 @@ other kind is not excused.
      - Every unit layout meets timing against its port budgets, but the
        routed units timed together (``make pnr-join BUILD=small`` and
        ``BUILD=large``, ``doc/layout.rst``, Joined timing) miss setup at the
-       slow corner: -1,224.9 ps in the small build and -1,314.4 ps in the
-       large one (-526.4 ps and -724.9 ps with no wire between units). Hold
+       slow corner: -1,281.6 ps in the small build and -1,275.5 ps in the
+       large one (-680.1 ps and -707.6 ps with no wire between units). Hold
        at both corners and setup at the fast corner are met. The worst path
        runs from the hop-event register of ``brk_ingest`` through ``busy`` of
        ``brk_track``, ``pipeline_busy``, the start decode of ``brk_regs``,
        ``run_start`` and the ``cfg_load`` of ``brk_ingest`` into the active
-       set of ``brk_regs``, across five layouts with hold buffers at every
-       input. Other crossing paths also fail, from the hop event into the
-       pieces of ``brk_track`` and from ``pipeline_busy`` to the status bits
-       of ``s_apb_prdata``. This is the second layout of the block with the
-       joined timing missed: registering the hop events at the output of
+       set of ``brk_regs``, across five layouts with hold buffers at most of
+       their inputs. On the layouts of commit ``4d8b10d`` other crossing
+       paths failed as well, from the hop event into the pieces of
+       ``brk_track`` and from ``pipeline_busy`` to the status bits of
+       ``s_apb_prdata``. Registering the hop events at the output of
        ``brk_ingest`` took the paths through the hop event off ``run_start``
        but did not close it. Closing it needs the RTL to take the start, the
        busy flags and the active-set load off the cross-unit paths of one

@@ -38,9 +38,9 @@ such a port, while the clock must come straight from the unit's ``clk``.
 
 A piece that has a split of its own in ``pnr/pieces.mk`` is cut once more in
 the same way, and the joined netlist of that piece takes the place of the
-piece. ``brk_track_angle`` has 48,728 cells in the large build, so its two
+piece. ``brk_track_angle`` has 48,725 cells in the large build, so its two
 exact squares are laid out apart as one layout of ``brk_track_square`` (7,934
-cells), which leaves 32,860 cells in ``brk_track_angle_rest``. These are the
+cells), which leaves 32,857 cells in ``brk_track_angle_rest``. These are the
 cell counts of the synthesis that ``make pnr-unit UNIT=brk_track BUILD=large``
 runs.
 
@@ -227,15 +227,18 @@ are not laid out. They are taken as follows:
 * The clock reaches the ``clk`` pin of every unit with no delay, so each
   unit's clock tree keeps its own latency and no tree balances the units.
 
-The synthesis of the top is run again only when the RTL, the synthesis
-script or the constraints change. ``build/pnr/join-<build>/join.rpt`` holds
-the figures, ``join_paths.rpt`` the 20 worst endpoints of all paths and of the
-crossing paths for each corner and check, each with its worst path in full,
-and ``timing.log`` the log. A crossing path is one through a top-level net
-that reaches a unit. ``make pnr-report`` prints the worst slack of all paths
-and of the crossing paths, and the setup slack once more with the pins alone
-on the nets between layouts, which shows what the wire estimate costs. Only
-the first two rows decide whether the check passes.
+The synthesis of the top is run again only when the RTL, the synthesis script
+or the constraints change. It keeps the units that ``PNR_UNITS`` names, so
+after a ``make pnr`` of some of the units you must delete
+``build/synth/<build>-join`` before ``make pnr-join`` times all nine.
+``build/pnr/join-<build>/join.rpt`` holds the figures, ``join_paths.rpt`` the
+20 worst endpoints of all paths and of the crossing paths for each corner and
+check, each with its worst path in full, and ``timing.log`` the log. A
+crossing path is one through a top-level net that reaches a unit. ``make
+pnr-report`` prints the worst slack of all paths and of the crossing paths,
+and the setup slack once more with the pins alone on the nets between layouts,
+which shows what the wire estimate costs. Only the first two rows decide
+whether the check passes.
 
 The layout figures cover these paths:
 
@@ -257,15 +260,48 @@ The layout figures cover these paths:
 Results
 -------
 
-Every layout below was made by one ``make pnr`` on the RTL of this release
-(commit ``4d8b10d``), run as ``make pnr BUILDS=small`` and ``make pnr
-BUILDS=large`` side by side with ``PNR_JOBS=2 PNR_CORES=2`` on a shared
-eight-core machine, and the tables were printed by ``make pnr-report``. The
-whole run, synthesis, the equivalence checks and the joined timing included,
-took 52 minutes. Slack is in ps. DRC is the router's count of violations
-left. Every layout routes every net with no violation, meets setup and hold
-at both corners against its port budgets, and is proved equal to its RTL.
-Most of the cells that layout adds are hold buffers.
+The layouts below were made by three runs of ``make pnr``, each for some of
+the units, on a shared eight-core machine. The times count the synthesis of
+each unit, its layout and its equivalence check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units
+     - Commit
+     - Run
+     - Time
+   * - ``brk_rfft``, ``brk_bf``, ``brk_stft``, ``brk_feat``, ``brk_regs``
+     - ``1150017``
+     - ``make pnr BUILDS="small large" PNR_UNITS="brk_rfft brk_bf brk_stft
+       brk_feat brk_regs" PNR_JOBS=3 PNR_CORES=2``
+     - 16 minutes
+   * - ``brk_ingest``, ``brk_clutter``
+     - ``bac8df9``
+     - ``make pnr BUILDS="small large" PNR_UNITS="brk_ingest brk_clutter"
+       PNR_JOBS=1 PNR_CORES=2``
+     - 12 minutes
+   * - ``brk_track``, ``brk_event``
+     - ``6b73153``
+     - ``make pnr BUILDS="small large" PNR_UNITS="brk_track brk_event"
+       PNR_JOBS=2 PNR_CORES=3``
+     - 14 minutes
+
+The first two runs went side by side, and the third followed them. Every
+layout holds the RTL of commit ``8cd2497``. The files of the five units of the
+first run are the same at ``1150017`` and ``8cd2497`` but for
+``rtl/brk_widths.vh``, which gained the define ``BRK_CLUT_DESC_DEPTH`` that
+none of the five uses (``git diff 1150017 8cd2497``). From ``bac8df9`` to
+``8cd2497`` only a bound checker changed in ``rtl/``, and no file that
+synthesis or layout reads. The layout folders, unit syntheses and equivalence
+runs of the first run were copied into the tree of the other two, and ``make
+pnr-join BUILD=small``, ``make pnr-join BUILD=large`` and ``make pnr-report``
+were run there on commit ``8cd2497`` in 8 minutes. The joined timing at the
+end of each of the three runs lacked the other units and is not used. Slack is
+in ps. DRC is the router's count of violations left. Every layout routes every
+net with no violation, meets setup and hold at both corners against its port
+budgets, and is proved equal to its RTL. Most of the cells that layout adds
+are hold buffers.
 
 Small build
 ~~~~~~~~~~~
@@ -289,14 +325,14 @@ under 40,000 cells after synthesis and needs no split of its own.
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 18,041
+     - 17,937
      - 2
-     - 3,493
+     - 3,492
      - 55.3
-     - +120.8
-     - +103.5
-     - +525.2
-     - +22.4
+     - +43.9
+     - +96.6
+     - +452.7
+     - +21.6
      - 0
      - 0
      - proved
@@ -464,14 +500,14 @@ Large build
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 21,885
+     - 21,725
      - 4
-     - 5,333
-     - 54.0
-     - +57.9
-     - +88.2
-     - +465.5
-     - +15.4
+     - 5,318
+     - 54.4
+     - +53.8
+     - +100.3
+     - +465.1
+     - +20.2
      - 0
      - 0
      - proved
@@ -649,39 +685,39 @@ The routed units of each build in the tables above were timed together with
      - BC hold
    * - Small
      - All
-     - -1,224.9
+     - -1,281.6
      - +39.8
-     - +315.2
+     - +271.6
      - +20.5
    * - Small
      - Crossing a unit boundary
-     - -1,224.9
+     - -1,281.6
      - +109.3
-     - +315.2
+     - +271.6
      - +39.0
    * - Small
      - All, pins alone on the nets between layouts
-     - -526.4
+     - -680.1
      -
-     - +517.0
+     - +463.7
      -
    * - Large
      - All
-     - -1,314.4
+     - -1,275.5
      - +47.7
-     - +248.8
-     - +15.3
+     - +272.1
+     - +15.4
    * - Large
      - Crossing a unit boundary
-     - -1,314.4
-     - +130.2
-     - +248.8
-     - +46.1
+     - -1,275.5
+     - +123.0
+     - +272.1
+     - +45.8
    * - Large
      - All, pins alone on the nets between layouts
-     - -724.9
+     - -707.6
      -
-     - +475.3
+     - +485.2
      -
 
 Hold is met at both corners and setup at the fast corner, but the joined
@@ -691,10 +727,11 @@ register of ``brk_ingest``, which sets ``busy`` of ``brk_track`` in the same
 cycle. From there it runs through ``pipeline_busy`` in the top and the start
 decode of ``brk_regs`` to ``run_start``, back into ``brk_ingest``, whose
 ``cfg_load`` follows ``run_start`` in the same cycle, and ends in the active
-set of ``brk_regs``. It crosses five layout boundaries, and the hold buffers
-that each layout put at its inputs against the 20 ps hold budget lie on it at
-every input: four to seven at each. A one-off timing of the small build's
-joined netlist with the paths through ``run_start`` and ``pipeline_busy``
-taken out still failed, on the hop event through the ``brk_track`` rest into
-``brk_track_cfar`` and on the status bits of ``s_apb_prdata``, so registering
-the start alone does not close the block.
+set of ``brk_regs``. It crosses five layout boundaries. The hold buffers that
+each layout put at its inputs against the 20 ps hold budget lie on it at
+three of its four unit inputs in the small build and at all four in the large
+one, four to nine at each. A one-off timing of the small build's joined
+netlist on the layouts of commit ``4d8b10d``, with the paths through
+``run_start`` and ``pipeline_busy`` taken out, still failed on the hop event
+through the ``brk_track`` rest into ``brk_track_cfar`` and on the status bits
+of ``s_apb_prdata``, so registering the start alone does not close the block.

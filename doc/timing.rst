@@ -40,43 +40,43 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 203,532
-     - 245,951
+     - 204,262
+     - 246,872
    * - Registers
-     - 51,243
-     - 60,279
+     - 51,247
+     - 60,283
    * - Area in um^2, macros included
-     - 40,474
-     - 61,504
+     - 40,581
+     - 61,579
    * - Macros
      - 25 (6 x 256x64 and 4 x 256x34 RAM, 14 x 128x64 and 1 x 64x64
        register files)
      - 63 (14 x 256x64 and 16 x 256x34 RAM, 32 x 128x64 and 1 x 64x64
        register files)
    * - Shortest period by the layout estimate
-     - 1,039 ps
-     - 1,042 ps
+     - 1,015 ps
+     - 1,062 ps
    * - Worst setup slack at 1,666 ps
-     - +342 ps
-     - +340 ps
+     - +353 ps
+     - +369 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
 
-The figures are those of the RTL of this release (commit ``4d8b10d``). The
-chirp latency is 1,062 cycles in the small build and 2,093 in the large
-one (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and
-``make test-top-large-eight-slots``.
+Both builds were synthesized by one ``make synth`` on commit ``8cd2497``,
+which took 7 minutes on a shared eight-core machine. The chirp latency is
+1,062 cycles in the small build and 2,093 in the large one (K_CLUT of 38 and
+45), as printed by ``make test-top-small-static`` and ``make
+test-top-large-eight-slots`` on the RTL of commit ``4d8b10d``.
 
 Worst paths
 -----------
 
-The worst paths start at the port budgets of the APB inputs. In the small
-build the worst endpoint is the active set of ``brk_regs``, which follows the
-shadow set while a start is pending and so is reached from ``s_apb_paddr``
-through the shadow write. In the large build it is the swing history of
-``brk_feat``, reached from ``s_apb_psel`` through the start decode of
-``brk_regs`` and ``run_start``, which clears the history.
+The worst paths start at the port budgets of the APB inputs. In both builds
+the worst endpoints are the register sets of ``brk_regs``, reached from
+``s_apb_paddr`` through the write decode of the shadow set. In the small
+build the worst is a bit of the shadow set, and in the large build a bit of
+the active set, which follows the shadow set while a start is pending.
 
 A write of 0 to ``CTRL.ENABLE`` in the start cycle cancels the run start, and
 a start that waits for ``BUSY`` takes effect in the cycle in which
@@ -108,8 +108,8 @@ timing).
 Registers by unit
 -----------------
 
-Each unit was synthesized apart as ``make pnr-unit`` runs it, with the
-submodules of its pieces kept (``doc/layout.rst``), and
+Each unit was synthesized apart by ``make pnr-unit`` in the layout runs of
+``doc/layout.rst`` (Results), with the submodules of its pieces kept, and
 ``tools/unit_table.py`` printed the table below from those logs, as ``make
 synth-units`` does. A unit built apart is not optimized across its ports,
 and a kept submodule not across its own, so the sums differ a little from the
@@ -129,10 +129,10 @@ figures of the whole build.
      - 1,013
      - 5,030
    * - ``brk_ingest``
-     - 2,092
-     - 10,864
-     - 2,427
-     - 12,287
+     - 2,096
+     - 10,788
+     - 2,431
+     - 11,871
    * - ``brk_rfft``
      - 8,512
      - 30,238
@@ -169,10 +169,10 @@ figures of the whole build.
      - 3,874
      - 14,110
    * - Sum
-     - 51,498
-     - 200,244
-     - 60,600
-     - 244,526
+     - 51,502
+     - 200,168
+     - 60,604
+     - 244,110
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and

@@ -48,21 +48,25 @@ s_apb ──► registers: shadow and active sets, status, counters             
 
 ## Measured results
 
-The figures were measured on the RTL of this release (commit `4d8b10d`; later
-commits change no RTL).
+The rows of synthesis, the gate-level runs, the unit layouts and the joined
+timing were measured on commit `8cd2497` (`doc/layout.rst` gives the commits
+that the units were laid out on, all with the same RTL). The other rows were
+measured on the RTL of commit `4d8b10d`, before commit `bac8df9` changed
+`brk_ingest` and `brk_clutter` to hold a slot's issue while the clutter
+filter's descriptor queue is full.
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +342 ps | +340 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 203,532 (25 macros) | 245,951 (63 macros) | | same |
-| Registers | 51,243 | 60,279 | | same |
-| Area, macros included | 40,474 um² | 61,504 um² | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +353 ps | +369 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 204,262 (25 macros) | 246,872 (63 macros) | | same |
+| Registers | 51,247 | 60,283 | | same |
+| Area, macros included | 40,581 um² | 61,579 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +20.6 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
-| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -1,224.9 ps, WC hold +39.8 ps, BC setup +315.2 ps, BC hold +20.5 ps | fails: WC setup -1,314.4 ps, WC hold +47.7 ps, BC setup +248.8 ps, BC hold +15.3 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
+| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -1,281.6 ps, WC hold +39.8 ps, BC setup +271.6 ps, BC hold +20.5 ps | fails: WC setup -1,275.5 ps, WC hold +47.7 ps, BC setup +272.1 ps, BC hold +15.4 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
 | RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.8% | 90% | `make check` (or `make coverage`) |
 | Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
