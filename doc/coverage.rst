@@ -102,7 +102,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``d73ea91``, whose RTL is that of this release. All 136
+clone of commit ``8cd2497``, whose RTL is that of this release. All 139
 coverage runs passed, and the report passed: both builds and their merge meet
 the goal, and every cover point of the test plan and every cover property
 was hit.
@@ -114,14 +114,14 @@ was hit.
      - Lines
      - Branches
    * - Small
-     - 2492 of 2495 (99.9%)
-     - 2121 of 2135 (99.3%)
+     - 2493 of 2496 (99.9%)
+     - 2123 of 2137 (99.3%)
    * - Large
-     - 2882 of 2934 (98.2%)
-     - 2546 of 2602 (97.8%)
+     - 2883 of 2935 (98.2%)
+     - 2549 of 2604 (97.9%)
    * - Both builds merged
-     - 3159 of 3211 (98.4%)
-     - 2826 of 2882 (98.1%)
+     - 3160 of 3212 (98.4%)
+     - 2829 of 2884 (98.1%)
 
 Every file is at 100% except these:
 
@@ -143,14 +143,25 @@ Every file is at 100% except these:
      - Reads of ``BUILD``, ``VERSION`` and ``HOP`` and a few byte-strobe
        arms. The register tests of ``dv/unit/regs`` do not run in Verilator,
        and the top-level testbench reads only some registers.
+   * - ``brk_bf_mac.v``
+     - 100%, 66.7%
+     - 100%, 100%
+     - The saturation arms of the rounded beamformer sum. No small-build run
+       drives a sum out of range.
+   * - ``brk_ingest_desc.v``
+     - 100%, 97.7%
+     - 100%, 100%
+     - The TX1 arm of the channel-vector group select, which the small
+       build's single TX never takes
    * - ``brk_ingest_timeline.v``
      - 100%, 98.0%
-     - 100%, 98.8%
+     - 100%, 100%
      - A re-anchoring run that reaches its saturated length of 15 strobes
 
 The bound checkers hit their cover properties: a stalled record
-(``c_evt_stall``), a stalled column (``c_spec_stall``) and a rising ``irq``
-(``c_irq``).
+(``c_evt_stall``), a stalled column (``c_spec_stall``), a rising ``irq``
+(``c_irq``) and a slot that waits for room in the clutter filter
+(``c_desc_room_wait``).
 
 Coverage cases
 --------------

@@ -67,7 +67,7 @@ Both builds were synthesized by one ``make synth`` on commit ``8cd2497``,
 which took 7 minutes on a shared eight-core machine. The chirp latency is
 1,062 cycles in the small build and 2,093 in the large one (K_CLUT of 38 and
 45), as printed by ``make test-top-small-static`` and ``make
-test-top-large-eight-slots`` on the RTL of commit ``4d8b10d``.
+test-top-large-eight-slots`` within ``.ci/run`` on commit ``8cd2497``.
 
 Worst paths
 -----------

@@ -1791,10 +1791,10 @@ times table puts them first. The estimated wall time of ``.ci/run`` on 8
 cores is therefore about 22 minutes. On 2 cores the whole run would take
 about 81 minutes.
 
-A complete ``.ci/run`` in a fresh clone of commit ``d73ea91`` with an empty
-``HOME``, on the 8-core machine with no other work running, took 1,144 s
-(19.1 minutes) from the start of its make call to its end (``== all phases
-took``). In it 188 of the 189 tests passed and the one listed failing test
-failed as listed, the 34 mutants and the TX1 correction test bug were killed
-or proved equivalent, every proof task passed, and all 136 coverage runs and
-the coverage report passed. The 2-core figure above is an estimate only.
+A complete ``.ci/run`` in a fresh clone of commit ``8cd2497`` with an empty
+``HOME``, on the 8-core machine, took 865 s (14.4 minutes) from the start of
+its make call to its end (``== all phases took``). In it 191 of the 192 tests
+passed and the one listed failing test failed as listed, the 34 mutants and
+the TX1 correction test bug were killed or proved equivalent, every proof task
+passed, and all 139 coverage runs and the coverage report passed. The 2-core
+figure above is an estimate only.

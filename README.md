@@ -48,12 +48,11 @@ s_apb ──► registers: shadow and active sets, status, counters             
 
 ## Measured results
 
-The rows of synthesis, the gate-level runs, the unit layouts and the joined
-timing were measured on commit `8cd2497` (`doc/layout.rst` gives the commits
-that the units were laid out on, all with the same RTL). The other rows were
-measured on the RTL of commit `4d8b10d`, before commit `bac8df9` changed
-`brk_ingest` and `brk_clutter` to hold a slot's issue while the clutter
-filter's descriptor queue is full.
+The figures were measured on commit `8cd2497` (`doc/layout.rst` gives the
+commits that the units were laid out on, all with the same RTL), except the
+detection rows, which `make detect` measured through the model of commit
+`4d8b10d`. The model has changed since only in its paced replay below the
+minimum spacing, which `make detect` does not use.
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
@@ -67,12 +66,12 @@ filter's descriptor queue is full.
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +20.6 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
 | Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -1,281.6 ps, WC hold +39.8 ps, BC setup +271.6 ps, BC hold +20.5 ps | fails: WC setup -1,275.5 ps, WC hold +47.7 ps, BC setup +272.1 ps, BC hold +15.4 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
-| RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.8% | 90% | `make check` (or `make coverage`) |
+| RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.9% | 90% | `make check` (or `make coverage`) |
 | Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set | 24 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, same set | 3.3 (4 in 60) | 9.5 (8 in 42) | at most 1 | `make detect` |
-| Time of `.ci/run` on 8 cores | 19.1 minutes, both builds | | half an hour | `.ci/run` |
+| Time of `.ci/run` on 8 cores | 14.4 minutes, both builds | | half an hour | `.ci/run` |
 
 Timing details are in `doc/timing.rst` and the layouts in `doc/layout.rst`.
 Each build is past 40,000 cells, so `make pnr` lays it out unit by unit from
