@@ -495,6 +495,76 @@ A review of the release RTL against the requirements found the cases below.
        seven top-level tests it failed as it must (Known issues), and the
        whole suite has not been run with it
 
+Review of the room rule of the slot queue
+-----------------------------------------
+
+The room condition that holds a slot's issue while the clutter filter keeps
+eight descriptors (TL-4) was reviewed from the requirements, the plan and the
+specification alone, with a cycle-by-cycle replay of the specification's
+rules written for the review. The replay ran 3,000 random runs below the
+minimum spacing and 400 at or above it in both builds, with no deadlock and
+never more than eight descriptors held. At the minimum spacing the clutter
+filter held two descriptors at most, so the condition never binds there and
+no latency changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - Large build, ``RAMP_SPACING`` 548, ``RAMP_TOL`` 64, ``REANCHOR`` 2.
+       A TX1 chirp waits for its channel-vector group while OVERRUN and
+       MISSING gaps queue behind it, and a stray strobe re-anchors in the
+       cycle in which a window closes. From then on ten slots are resolved
+       and not issued. The specification did not state the depth of the
+       slot queue, so this could not be checked against it.
+     - Minor
+     - The specification states that the slot queue holds 16 slots and why
+       no more than eleven ever wait (Queue limit). The ingest checker
+       asserts that it never holds more than 16.
+     - ``test-ingest_small``, ``test-ingest_large``,
+       ``test-formal_sva_ingest``
+   * - R5-2
+     - Large build, ``RAMP_SPACING`` 532, ``RAMP_TOL`` 5. Slot 104 waits for
+       room while eight descriptors are held, the first count is 1 and the
+       sample count 4, and the window of slot 105 opens. The sentence that
+       came with the room rule said that the first count holds the windows
+       while the clutter filter is full.
+     - Minor
+     - The sentence now says that the slots behind a slot waiting for room
+       are bounded by both counts, as behind a chirp waiting for its
+       read-out.
+     - Specification only
+   * - R5-3
+     - Large build, ``RAMP_SPACING`` 530, ``RAMP_TOL`` 32, ``REANCHOR`` 3.
+       The re-anchoring run reaches three strobes in a cycle that the queue
+       limit holds, and grows while later strobes also fall in held cycles.
+       The specification does not say whether a longer run re-anchors on its
+       first strobe in a cycle that is not held.
+     - Minor
+     - None in this change, because the wording predates it. Listed
+       (``doc/known_issues.rst``, Re-anchoring after a held cycle).
+     - None
+   * - R5-4
+     - Large build, ``TRACK_EN`` with eight kept peaks, ``GUARD`` 7,
+       ``TRAIN`` 15, sample sets on even cycles, strobes 2,761 cycles apart
+       (the minimum spacing). The first chirp of each hop completes one
+       cycle sooner after its strobe than the others and waits one cycle for
+       its channel-vector group, so its chirp latency is 2,094 cycles instead
+       of 2,093. With ``MAX_DET`` 7 and one sample set every five cycles the
+       wait is three cycles. T_CV does not allow for the phase of the strobe
+       against the sample sets.
+     - Serious
+     - None in this change, because the formula predates it. Listed
+       (``doc/known_issues.rst``, Minimum spacing at a sample interval above
+       one).
+     - None
+
 Findings of verification
 ------------------------
 

@@ -1431,17 +1431,19 @@ MISSING or WRONG_TX gap. It still closes in cycle E(k) + TOL + 1, or in the
 cycle after it opens if that is later. Strobes before it opens are EARLY, and
 a strobe in the cycle in which it opens lies in the window.
 
-A slot that waits for room in the clutter filter holds the slots behind it,
-and these counts then hold the windows until the clutter filter has room
-again. The
-sample count keeps the beamformer's queue of eight samples from
-overflowing. While the timeline is held, only the acquiring slot and a window
-that is already open can still resolve. Counting from the last cycle that is
-not held, at most four consecutive slots therefore resolve before the count
-falls below five again: four samples in the small build, two in the large
-build. No more than eight samples ever wait for the beamformer, so a sample
-never reaches a full queue. At or above the minimum spacing neither count
-reaches its limit.
+While the timeline is held, only the acquiring slot and a window that is
+already open can still resolve, so at most four consecutive slots resolve
+after the last cycle that is not held. The sample count keeps the
+beamformer's queue of eight samples from overflowing. Those four slots are
+four samples in the small build and two in the large build, so no more than
+eight samples ever wait for the beamformer and a sample never reaches a full
+queue. The first count keeps the slot queue of 16 slots from overflowing in
+the same way, because fewer than eight slots wait in a cycle that is not
+held. A slot that waits for room in the clutter filter holds the slots
+behind it in the slot queue, where both counts bound them as they bound the
+slots behind a chirp that waits for its read-out. At or above the minimum
+spacing neither count reaches its limit, and the clutter filter never holds
+more than two descriptors.
 
 *Beamformer.* Each slot reaches the beamformer in cycle d. For a complete chirp
 admitted in cycle a, d = a + 4N + K_CLUT - 1. For a gap issued in cycle i,

@@ -156,6 +156,26 @@ other kind is not excused.
        Decide phase of ``brk_track`` waits for one after every hop with a
        tracker run (``decided_reg``), so only a reset would end the run if
        the bound were ever broken.
+   * - Re-anchoring after a held cycle
+     - Weakness
+     - The specification says that the timeline re-anchors when a run reaches
+       the length given by ``REANCHOR`` and that no re-anchoring takes place
+       in a held cycle, but not what happens when the run reaches that length
+       in a held cycle and grows in later ones (``doc/design_review.rst``,
+       R5-3). ``brk_ingest_timeline`` re-anchors on the first strobe in a
+       cycle that is not held that leaves the run at ``REANCHOR`` strobes or
+       more, and stops the run's length at 15. The specification has not been
+       changed to say so, and no test drives the case.
+   * - Minimum spacing at a sample interval above one
+     - Weakness
+     - T_CV, a term of the minimum spacing, takes the chirp's N-th sample set
+       a fixed time after its strobe. With one sample set every Ti cycles that
+       time varies by up to Ti - 1 cycles, so at exactly the minimum spacing a
+       chirp can wait up to Ti - 1 cycles for its channel-vector group and its
+       chirp latency grows by that wait (``doc/design_review.rst``, R5-4,
+       found by a replay of the specification's rules, not by a test). The
+       figures at Ti = 1 are not affected. Adding Ti - 1 to T_CV would close
+       it, and the specification has not been changed.
    * - Formal proofs
      - Test gap
      - The ring proof of the beamformer is bounded at depth 110. The
