@@ -527,8 +527,8 @@ no latency changes.
      - The specification states that the slot queue holds 16 slots and why
        no more than eleven ever wait (Queue limit). The ingest checker
        asserts that it never holds more than 16.
-     - ``test-ingest_small``, ``test-ingest_large``,
-       ``test-formal_sva_ingest``
+     - The checker's assertion in every unit and top-level test. No test
+       drives this case.
    * - R5-2
      - Large build, ``RAMP_SPACING`` 532, ``RAMP_TOL`` 5. Slot 104 waits for
        room while eight descriptors are held, the first count is 1 and the
