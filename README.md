@@ -49,8 +49,8 @@ s_apb ──► registers: shadow and active sets, status, counters             
 ## Measured results
 
 The figures were measured on commit `8cd2497`, and later commits change
-documents only (`doc/layout.rst` gives the commits that the units were laid
-out on, all with the same RTL). The exceptions are the detection rows, which
+documents and one comment in `pnr/pieces.mk` only (`doc/layout.rst` gives
+the commits that the units were laid out on, all with the same RTL). The exceptions are the detection rows, which
 `make detect` measured through the model of commit `4d8b10d`. The model has
 changed since only in its paced replay below the minimum spacing, which `make
 detect` does not use.
