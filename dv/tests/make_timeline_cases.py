@@ -58,6 +58,16 @@ def decision_latency(build):
     return 6 * N[build] + 192 * SLOTS[build] + 512
 
 
+def bf_pass(build):
+    """Cycles of one beamformer pass over every slot."""
+    return SLOTS[build] * (8 * CHANNELS[build] + 8) + 23
+
+
+def busy_bound(build, drain):
+    """Twice the fall of BUSY at the minimum spacing plus `drain` cycles."""
+    return 2 * (decision_latency(build) + 4 * SLOTS[build] - 1 + drain)
+
+
 def tx_restart(build):
     """Two hops of ramps, one slot without a ramp, then the TX sequence restarts on the grid."""
     ramps = RAMPS_PER_HOP[build]
@@ -118,8 +128,7 @@ def bf_overflow_stop(build):
     # Bound the fall of BUSY by the worst case at the minimum spacing plus nine
     # beamformer passes for the held samples, doubled, as the specification
     # gives no figure below the minimum spacing
-    passes = 9 * (SLOTS[build] * (8 * CHANNELS[build] + 8) + 23)
-    case["flags"]["busy_bound"] = 2 * (decision_latency(build) + 4 * SLOTS[build] - 1 + passes)
+    case["flags"]["busy_bound"] = busy_bound(build, 9 * bf_pass(build))
     return case
 
 
@@ -192,9 +201,8 @@ def desc_queue_stop(build, gap_hops, kept, after):
     # limit, then the acquiring slot and an open window). Each sample can take
     # the read-out of both chirps, the chirp path and a beamformer pass before
     # the release that frees the next sample's group.
-    sample = (2 * N[build] + 1) + (4 * N[build] + K_CLUT[build] - 1) + \
-        (SLOTS[build] * (8 * CHANNELS[build] + 8) + 23) + 2
-    bound = 2 * (decision_latency(build) + 4 * SLOTS[build] - 1 + 9 * sample)
+    sample = (2 * N[build] + 1) + (4 * N[build] + K_CLUT[build] - 1) + bf_pass(build) + 2
+    bound = busy_bound(build, 9 * sample)
     case["flags"]["busy_bound"] = bound
 
     # Leave the watchdog room for a BUSY that falls at the bound
