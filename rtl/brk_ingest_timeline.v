@@ -143,19 +143,19 @@ module brk_ingest_timeline #(
   wire sample_limit = samples_waiting >= SAMPLE_LIMIT;
   wire hold = congested | sample_limit;
 
-  // Classify this cycle's events
-  wire timeline_reset = ~run | run_start;
-  wire active = run & ~run_start;
-  wire sample = active & adc_valid & anchored_reg;
-  wire strobe = active & adc_ramp_start;
+  // Classify this cycle's events. Gate them with run alone, because a start
+  // comes only while run is low, and this keeps run_start off cfg_load.
+  wire timeline_reset = ~run;
+  wire sample = run & adc_valid & anchored_reg;
+  wire strobe = run & adc_ramp_start;
 
   wire take = sample & acq_active_reg;
   wire complete = take & (acq_count_reg == LAST_SAMPLE);
   wire stray_sample = sample & ~acq_active_reg;
   wire acq_live = acq_active_reg & ~complete;
 
-  wire close = active & win_open_reg & ge_close_reg;
-  wire open = active & anchored_reg & ~win_open_reg & ge_open_reg & ~hold;
+  wire close = run & win_open_reg & ge_close_reg;
+  wire open = run & anchored_reg & ~win_open_reg & ge_open_reg & ~hold;
   wire in_window = (win_open_reg & ~ge_close_reg) | open;
 
   wire anchor = strobe & ~anchored_reg & ~adc_tx_index;
