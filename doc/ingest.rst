@@ -181,6 +181,10 @@ carries the run-start set and leaves the unit in the cycle after
 ``run_start``. The tracker takes ``run_start`` itself, so the track table is
 still rebuilt in the start cycle.
 
+The timeline's events and its reset follow ``run`` alone. A start comes only
+while ``run`` is low, which the checker asserts, so ``run_start`` reaches no
+output of the unit in the same cycle and stays off ``cfg_load``.
+
 The timeline resolves the hop's last slot in T_end. For a complete last
 chirp this is the cycle of its N-th sample set, so the hop end is derived
 from ``adc_valid``, ``adc_ramp_start`` and ``adc_tx_index`` through a few

@@ -175,6 +175,10 @@ module brk_ingest_checker #(
   else $error("read-out from a bank that is not marked busy");
 
   // Hop events and loads
+  a_start_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !run)
+  else $error("run_start while the run is on");
+
   a_load_running :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) cfg_load |-> run && !run_start)
   else $error("cfg_load outside a run");
