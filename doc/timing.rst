@@ -40,33 +40,33 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 204,262
-     - 246,872
+     - 202,796
+     - 245,394
    * - Registers
      - 51,247
      - 60,283
    * - Area in um^2, macros included
-     - 40,581
-     - 61,579
+     - 40,436
+     - 61,440
    * - Macros
      - 25 (6 x 256x64 and 4 x 256x34 RAM, 14 x 128x64 and 1 x 64x64
        register files)
      - 63 (14 x 256x64 and 16 x 256x34 RAM, 32 x 128x64 and 1 x 64x64
        register files)
    * - Shortest period by the layout estimate
-     - 1,015 ps
-     - 1,062 ps
+     - 1,047 ps
+     - 1,112 ps
    * - Worst setup slack at 1,666 ps
-     - +353 ps
-     - +369 ps
+     - +321 ps
+     - +294 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
 
-Both builds were synthesized by one ``make synth`` on commit ``8cd2497``,
-which took 7 minutes on a shared eight-core machine. The chirp latency is
-1,062 cycles in the small build and 2,093 in the large one (K_CLUT of 38 and
-45), as printed by ``make test-top-small-static`` and ``make
+Both builds were synthesized by one ``make synth`` on commit ``0161b08``,
+which took 5 minutes with two threads on a shared eight-core machine. The
+chirp latency is 1,062 cycles in the small build and 2,093 in the large one
+(K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and ``make
 test-top-large-eight-slots`` within ``.ci/run`` on commit ``8cd2497``.
 
 Worst paths

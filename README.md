@@ -53,16 +53,17 @@ documents and one comment in `pnr/pieces.mk` only (`doc/layout.rst` gives
 the commits that the units were laid out on, all with the same RTL). The exceptions are the detection rows, which
 `make detect` measured through the model of commit `4d8b10d`. The model has
 changed since only in its paced replay below the minimum spacing, which `make
-detect` does not use.
+detect` does not use. The synthesis and gate-level rows were measured on
+commit `0161b08`.
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +353 ps | +369 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 204,262 (25 macros) | 246,872 (63 macros) | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +321 ps | +294 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 202,796 (25 macros) | 245,394 (63 macros) | | same |
 | Registers | 51,247 | 60,283 | | same |
-| Area, macros included | 40,581 um² | 61,579 um² | | same |
+| Area, macros included | 40,436 um² | 61,440 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
 | Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +20.6 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
