@@ -72,11 +72,12 @@ test-top-large-eight-slots`` within ``.ci/run`` on commit ``8cd2497``.
 Worst paths
 -----------
 
-The worst paths start at the port budgets of the APB inputs. In both builds
-the worst endpoints are the register sets of ``brk_regs``, reached from
-``s_apb_paddr`` through the write decode of the shadow set. In the small
-build the worst is a bit of the shadow set, and in the large build a bit of
-the active set, which follows the shadow set while a start is pending.
+The worst paths start at the port budgets of the APB inputs. In the small
+build the worst endpoints are bits of the active set of ``brk_regs``, reached
+from ``s_apb_paddr`` through the write decode of the shadow set, which the
+active set follows while a start is pending. In the large build they are bits
+of the run-start set of ``brk_ingest``, reached from ``s_apb_pstrb`` through
+the stop decode of ``brk_regs`` and ``run_start``, which loads that set.
 
 A write of 0 to ``CTRL.ENABLE`` in the start cycle cancels the run start, and
 a start that waits for ``BUSY`` takes effect in the cycle in which
@@ -84,8 +85,11 @@ a start that waits for ``BUSY`` takes effect in the cycle in which
 ``run_start`` loads the start state of every unit. The selection of ``CTRL``
 for a write is registered in the setup phase, which keeps the address compare
 off ``run_start``, and the hop events leave ``brk_ingest`` from registers
-(``doc/design.rst``), so that ``run_start`` is the one signal that crosses
-units in the same cycle as its cause.
+(``doc/design.rst``). ``run_start`` is made from registers of ``brk_regs``,
+the APB ports and ``pipeline_busy``. Other signals that
+cross units in the same cycle as their cause are ``busy`` of ``brk_track``
+(from the hop end) and of ``brk_rfft``, and ``cfg_load``, which the ingest
+timeline makes from the ADC ports and registers.
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
