@@ -134,9 +134,9 @@ figures of the whole build.
      - 5,030
    * - ``brk_ingest``
      - 2,096
-     - 10,788
+     - 11,131
      - 2,431
-     - 11,871
+     - 12,957
    * - ``brk_rfft``
      - 8,512
      - 30,238
@@ -174,9 +174,9 @@ figures of the whole build.
      - 14,110
    * - Sum
      - 51,502
-     - 200,168
+     - 200,511
      - 60,604
-     - 244,110
+     - 245,196
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and
