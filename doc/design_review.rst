@@ -886,7 +886,7 @@ Findings of layout sign-off
 
 The unit-by-unit layout was checked against the requirement that the block
 meets setup and hold at both corners, not only each unit. ``make pnr-join`` is
-not part of ``make test``, and the row below gives the figures of its run.
+not part of ``make test``, and the rows below name the runs that cover them.
 
 .. list-table::
    :header-rows: 1
@@ -910,11 +910,29 @@ not part of ``make test``, and the row below gives the figures of its run.
        the top at both corners, and ``make pnr-report`` fails on their
        negative slack. On the layouts of the present RTL both builds meet
        hold at both corners and setup at the fast corner, and miss setup at
-       the slow corner by 1,281.6 ps (small) and 1,275.5 ps (large). The
-       worst path runs from the registered hop event of ``brk_ingest``
-       through ``busy`` of ``brk_track``, ``pipeline_busy``, ``run_start``
-       and the ``cfg_load`` of ``brk_ingest`` into the active set of
-       ``brk_regs``. The miss is listed (``doc/known_issues.rst``, Joined
-       timing at the slow corner).
+       the slow corner. The miss and its worst path are listed
+       (``doc/known_issues.rst``, Joined timing at the slow corner).
      - ``make pnr-join BUILD=small`` and ``make pnr-join BUILD=large``, then
        ``make pnr-report``
+   * - L-2
+     - Small build, joined timing at the slow corner. After the repair of the
+       descriptor hold in ``brk_ingest`` (commit ``bac8df9``) the worst setup
+       slack fell from -1,224.9 ps to -1,281.6 ps, and from -526.4 ps to
+       -680.1 ps with pins alone on the nets between layouts. ``run_start``
+       crossed ``brk_ingest`` to ``cfg_load`` in the same cycle, so the worst
+       path ran from the hop-event register of ``brk_ingest`` through
+       ``busy`` of ``brk_track``, ``pipeline_busy`` and the start decode of
+       ``brk_regs`` to ``run_start``, back through ``brk_ingest`` and into the
+       active set of ``brk_regs``. Its length moved with each synthesis of
+       ``brk_ingest``.
+     - Minor
+     - ``brk_ingest_timeline`` gates its events and its reset with ``run``
+       alone. A start comes only while ``run`` is low, so ``run_start`` added
+       nothing to that gating. ``run_start`` now reaches no output of
+       ``brk_ingest`` in the same cycle, only registers.
+     - ``make pnr`` on commit ``0161b08`` (27 layouts, each passing its
+       checks), ``make pnr-join BUILD=small`` and ``BUILD=large``, and ``make
+       pnr-report``,
+       which fails on the joined slack as listed. Joined WC setup slack
+       -850.2 ps (small) and -1,172.6 ps (large), -322.4 ps and -538.3 ps
+       with pins alone

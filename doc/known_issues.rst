@@ -263,27 +263,28 @@ other kind is not excused.
        pivots about the pelvis is not modelled.
    * - Joined timing at the slow corner
      - Missed target
-     - Every unit layout meets timing against its port budgets, but the
-       routed units timed together (``make pnr-join BUILD=small`` and
+     - Every unit layout meets timing against its port budgets, but the routed
+       units timed together (``make pnr-join BUILD=small`` and
        ``BUILD=large``, ``doc/layout.rst``, Joined timing) miss setup at the
-       slow corner: -1,281.6 ps in the small build and -1,275.5 ps in the
-       large one (-680.1 ps and -707.6 ps with no wire between units). Hold
-       at both corners and setup at the fast corner are met. The worst path
-       runs from the hop-event register of ``brk_ingest`` through ``busy`` of
-       ``brk_track``, ``pipeline_busy``, the start decode of ``brk_regs``,
-       ``run_start`` and the ``cfg_load`` of ``brk_ingest`` into the active
-       set of ``brk_regs``, across five layouts with hold buffers at most of
-       their inputs. On the layouts of commit ``4d8b10d`` other crossing
-       paths failed as well, from the hop event into the pieces of
-       ``brk_track`` and from ``pipeline_busy`` to the status bits of
-       ``s_apb_prdata``. Registering the hop events at the output of
-       ``brk_ingest`` took the paths through the hop event off ``run_start``
-       but did not close it. Closing it needs the RTL to take the start, the
-       busy flags and the active-set load off the cross-unit paths of one
-       cycle (a registered start, busy flags straight from registers and a
-       load request from a register), which moves the start by a cycle at the
-       ports, or a layout of the top with budgets that add up across each
-       boundary.
+       slow corner: -850.2 ps in the small build and -1,172.6 ps in the large
+       one (-322.4 ps and -538.3 ps with no wire between units). Hold at both
+       corners and setup at the fast corner are met. The worst path runs from
+       a hop-event register of ``brk_ingest`` through ``busy`` of
+       ``brk_track``, ``pipeline_busy``, the start decode of ``brk_regs`` and
+       ``run_start`` into a start load of another unit in the same cycle (the
+       parameter FIFO of ``brk_clutter`` in the small build, the slot
+       information of ``brk_bf`` in the large one). It passes through four
+       layouts, with 37 and 33 hold buffers on it. On the layouts of commit
+       ``4d8b10d`` other crossing paths failed as well, from the hop event
+       into the pieces of ``brk_track`` and from ``pipeline_busy`` to the
+       status bits of ``s_apb_prdata``. Registering the hop events at the
+       output of ``brk_ingest`` took the paths through the hop event off
+       ``run_start`` but did not close it. Closing it needs the RTL to take
+       the start, the busy flags and the active-set load off the cross-unit
+       paths of one cycle (a registered start, busy flags straight from
+       registers and a load request from a register), which moves the start by
+       a cycle at the ports, or a layout of the top with budgets that add up
+       across each boundary.
    * - Wires between the unit layouts
      - Weakness
      - Each build is laid out unit by unit and the top is not laid out.

@@ -260,48 +260,16 @@ The layout figures cover these paths:
 Results
 -------
 
-The layouts below were made by three runs of ``make pnr``, each for some of
-the units, on a shared eight-core machine. The times count the synthesis of
-each unit, its layout and its equivalence check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Units
-     - Commit
-     - Run
-     - Time
-   * - ``brk_rfft``, ``brk_bf``, ``brk_stft``, ``brk_feat``, ``brk_regs``
-     - ``1150017``
-     - ``make pnr BUILDS="small large" PNR_UNITS="brk_rfft brk_bf brk_stft
-       brk_feat brk_regs" PNR_JOBS=3 PNR_CORES=2``
-     - 16 minutes
-   * - ``brk_ingest``, ``brk_clutter``
-     - ``bac8df9``
-     - ``make pnr BUILDS="small large" PNR_UNITS="brk_ingest brk_clutter"
-       PNR_JOBS=1 PNR_CORES=2``
-     - 12 minutes
-   * - ``brk_track``, ``brk_event``
-     - ``6b73153``
-     - ``make pnr BUILDS="small large" PNR_UNITS="brk_track brk_event"
-       PNR_JOBS=2 PNR_CORES=3``
-     - 14 minutes
-
-The first two runs went side by side, and the third followed them. Every
-layout holds the RTL of commit ``8cd2497``. The files of the five units of the
-first run are the same at ``1150017`` and ``8cd2497`` but for
-``rtl/brk_widths.vh``, which gained the define ``BRK_CLUT_DESC_DEPTH`` that
-none of the five uses (``git diff 1150017 8cd2497``). From ``bac8df9`` to
-``8cd2497`` only a bound checker changed in ``rtl/``, and no file that
-synthesis or layout reads. The layout folders, unit syntheses and equivalence
-runs of the first run were copied into the tree of the other two, and ``make
-pnr-join BUILD=small``, ``make pnr-join BUILD=large`` and ``make pnr-report``
-were run there on commit ``8cd2497`` in 8 minutes. The joined timing at the
-end of each of the three runs lacked the other units and is not used. Slack is
-in ps. DRC is the router's count of violations left. Every layout routes every
-net with no violation, meets setup and hold at both corners against its port
-budgets, and is proved equal to its RTL. Most of the cells that layout adds
-are hold buffers.
+The layouts below were made by one run of ``make pnr BUILDS="small large"
+PNR_JOBS=3 PNR_CORES=2`` on commit ``0161b08``, on a shared eight-core
+machine. It took 55 minutes, counting the synthesis of each unit, its
+layout, its equivalence check and the joined timing of both builds. Slack is
+in ps. DRC is the router's count of violations left. Every layout routes
+every net with no violation, meets setup and hold at both corners against its
+port budgets, and is proved equal to its RTL. Most of the cells that layout
+adds are hold buffers. The run ends in a failure of ``make pnr-report``,
+because the joined timing misses setup at the slow corner (Joined timing
+below).
 
 Small build
 ~~~~~~~~~~~
@@ -325,14 +293,14 @@ under 40,000 cells after synthesis and needs no split of its own.
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 17,937
+     - 18,763
      - 2
-     - 3,492
-     - 55.3
-     - +43.9
-     - +96.6
-     - +452.7
-     - +21.6
+     - 3,582
+     - 56.0
+     - +51.9
+     - +102.6
+     - +467.7
+     - +17.4
      - 0
      - 0
      - proved
@@ -500,14 +468,14 @@ Large build
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 21,725
+     - 22,714
      - 4
-     - 5,318
-     - 54.4
-     - +53.8
-     - +100.3
-     - +465.1
-     - +20.2
+     - 5,414
+     - 54.1
+     - +61.5
+     - +102.4
+     - +470.4
+     - +17.9
      - 0
      - 0
      - proved
@@ -685,53 +653,58 @@ The routed units of each build in the tables above were timed together with
      - BC hold
    * - Small
      - All
-     - -1,281.6
+     - -850.2
      - +39.8
-     - +271.6
-     - +20.5
+     - +483.2
+     - +17.5
    * - Small
      - Crossing a unit boundary
-     - -1,281.6
+     - -850.2
      - +109.3
-     - +271.6
+     - +483.2
      - +39.0
    * - Small
      - All, pins alone on the nets between layouts
-     - -680.1
+     - -322.4
      -
-     - +463.7
+     - +605.0
      -
    * - Large
      - All
-     - -1,275.5
+     - -1,172.6
      - +47.7
-     - +272.1
+     - +338.5
      - +15.4
    * - Large
      - Crossing a unit boundary
-     - -1,275.5
-     - +123.0
-     - +272.1
-     - +45.8
+     - -1,172.6
+     - +130.2
+     - +338.5
+     - +46.1
    * - Large
      - All, pins alone on the nets between layouts
-     - -707.6
+     - -538.3
      -
-     - +485.2
+     - +592.5
      -
 
 Hold is met at both corners and setup at the fast corner, but the joined
 block misses setup at the slow corner in both builds
-(``doc/known_issues.rst``). In both the worst path starts at the hop-event
+(``doc/known_issues.rst``). In both the worst path starts at a hop-event
 register of ``brk_ingest``, which sets ``busy`` of ``brk_track`` in the same
 cycle. From there it runs through ``pipeline_busy`` in the top and the start
-decode of ``brk_regs`` to ``run_start``, back into ``brk_ingest``, whose
-``cfg_load`` follows ``run_start`` in the same cycle, and ends in the active
-set of ``brk_regs``. It crosses five layout boundaries. The hold buffers that
-each layout put at its inputs against the 20 ps hold budget lie on it at
-three of its four unit inputs in the small build and at all four in the large
-one, four to nine at each. A one-off timing of the small build's joined
-netlist on the layouts of commit ``4d8b10d``, with the paths through
-``run_start`` and ``pipeline_busy`` taken out, still failed on the hop event
-through the ``brk_track`` rest into ``brk_track_cfar`` and on the status bits
-of ``s_apb_prdata``, so registering the start alone does not close the block.
+decode of ``brk_regs`` to ``run_start``. It ends in a unit that loads its
+start state from ``run_start`` in the same cycle, which is the parameter FIFO
+of ``brk_clutter`` in the small build and the slot information of ``brk_bf``
+in the large one. The path passes through four layouts, and hold buffers take
+up much of its delay. The small build's path holds 37 of them, 29 in
+``brk_clutter``, with 1,194 ps of the 2,551 ps from the launching clock pin to
+the endpoint. The large build's path holds 33, 24 in ``brk_bf``, with 1,272 ps
+of 2,883 ps. The next endpoints in ``join_paths.rpt`` are the
+``hop_evt_cfg_reg`` bits of ``brk_ingest`` in the small build and further bits
+of the slot information of ``brk_bf`` in the large one. A one-off timing of
+the small build's joined netlist on the layouts of commit ``4d8b10d``, with
+the paths through ``run_start`` and ``pipeline_busy`` taken out, still failed
+on the hop event through the ``brk_track`` rest into ``brk_track_cfar`` and on
+the status bits of ``s_apb_prdata``, so registering the start alone does not
+close the block.

@@ -48,13 +48,14 @@ s_apb ──► registers: shadow and active sets, status, counters             
 
 ## Measured results
 
-The figures were measured on commit `8cd2497`, and later commits change
-documents and one comment in `pnr/pieces.mk` only (`doc/layout.rst` gives
-the commits that the units were laid out on, all with the same RTL). The exceptions are the detection rows, which
-`make detect` measured through the model of commit `4d8b10d`. The model has
-changed since only in its paced replay below the minimum spacing, which `make
-detect` does not use. The synthesis and gate-level rows were measured on
-commit `0161b08`.
+The latency, accuracy, coverage, mutant and proof rows were measured on
+commit `8cd2497`, whose RTL differs from the present RTL only in the gating of
+the ingest timeline. The synthesis, gate-level, layout and joined-timing rows
+were measured on commit `0161b08`, whose RTL is the present RTL but for one
+assertion of a bound checker. The detection rows were measured by `make
+detect` through the model of commit `4d8b10d`. The model has changed since
+only in its paced replay below the minimum spacing, which `make detect` does
+not use.
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
@@ -66,8 +67,8 @@ commit `0161b08`.
 | Area, macros included | 40,436 um² | 61,440 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
-| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +20.6 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
-| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -1,281.6 ps, WC hold +39.8 ps, BC setup +271.6 ps, BC hold +20.5 ps | fails: WC setup -1,275.5 ps, WC hold +47.7 ps, BC setup +272.1 ps, BC hold +15.4 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
+| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +17.4 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
+| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -850.2 ps, WC hold +39.8 ps, BC setup +483.2 ps, BC hold +17.5 ps | fails: WC setup -1,172.6 ps, WC hold +47.7 ps, BC setup +338.5 ps, BC hold +15.4 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
 | RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.9% | 90% | `make check` (or `make coverage`) |
 | Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
