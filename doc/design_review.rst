@@ -932,7 +932,6 @@ not part of ``make test``, and the rows below name the runs that cover them.
        ``brk_ingest`` in the same cycle, only registers.
      - ``make pnr`` on commit ``0161b08`` (27 layouts, each passing its
        checks), ``make pnr-join BUILD=small`` and ``BUILD=large``, and ``make
-       pnr-report``,
-       which fails on the joined slack as listed. Joined WC setup slack
-       -850.2 ps (small) and -1,172.6 ps (large), -322.4 ps and -538.3 ps
-       with pins alone
+       pnr-report``, which fails on the joined slack as listed. Joined WC
+       setup slack -850.2 ps (small) and -1,172.6 ps (large), -322.4 ps and
+       -538.3 ps with pins alone.

@@ -295,6 +295,21 @@ other kind is not excused.
        between units that is longer, or left without buffers, is slower than
        this, and a clock tree of the top can move the units' clocks apart.
        The joined figures hold only for a top layout within those bounds.
+   * - Fast-corner timing through XOR and XNOR cells
+     - Weakness
+     - The fast-corner Liberty of the platform's simple RVT cells gives no
+       timing for the A-to-Y arc of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and
+       ``XNOR2x2``, and the timer passes that arc by with a warning in every
+       layout and in ``make pnr-join``. Setup and hold at the BC corner are
+       therefore not timed through the A pin of those cells (362 of them in
+       the small build's ``brk_ingest`` layout). The WC corner times them.
+   * - Parasitics of ``brk_regs`` in the joined timing
+     - Weakness
+     - When ``make pnr-join`` reads the extracted parasitics of the
+       ``brk_regs`` layout, 643 loads on 522 nets in the small build and
+       1,207 loads on 810 nets in the large one are not joined to their
+       drivers by resistors. Two nets in the small build and one in the large
+       one have no parasitics. Those nets are timed without their wire resistance.
    * - Time of ``.ci/run`` on two cores
      - Weakness
      - A complete ``.ci/run`` took 14.4 minutes on 8 cores, within the half
