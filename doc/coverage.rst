@@ -102,7 +102,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``8cd2497``, whose RTL is that of this release. All 139
+clone of commit ``253d89d``, whose RTL is that of this release. All 139
 coverage runs passed, and the report passed: both builds and their merge meet
 the goal, and every cover point of the test plan and every cover property
 was hit.

@@ -312,7 +312,7 @@ other kind is not excused.
        one have no parasitics. Those nets are timed without their wire resistance.
    * - Time of ``.ci/run`` on two cores
      - Weakness
-     - A complete ``.ci/run`` took 14.4 minutes on 8 cores, within the half
+     - A complete ``.ci/run`` took 21.9 minutes on 8 cores, within the half
        hour that CI aims at (``doc/verification.rst``, Continuous
        integration). From the measured CPU times the same run would take
        about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its

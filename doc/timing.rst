@@ -67,7 +67,7 @@ Both builds were synthesized by one ``make synth`` on commit ``0161b08``,
 which took 5 minutes with two threads on a shared eight-core machine. The
 chirp latency is 1,062 cycles in the small build and 2,093 in the large one
 (K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and ``make
-test-top-large-eight-slots`` within ``.ci/run`` on commit ``8cd2497``.
+test-top-large-eight-slots`` within ``.ci/run`` on commit ``253d89d``.
 
 Worst paths
 -----------

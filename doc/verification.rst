@@ -1791,8 +1791,8 @@ times table puts them first. The estimated wall time of ``.ci/run`` on 8
 cores is therefore about 22 minutes. On 2 cores the whole run would take
 about 81 minutes.
 
-A complete ``.ci/run`` in a fresh clone of commit ``8cd2497`` with an empty
-``HOME``, on the 8-core machine, took 865 s (14.4 minutes) from the start of
+A complete ``.ci/run`` in a fresh clone of commit ``253d89d`` with an empty
+``HOME``, on the 8-core machine, took 1,315 s (21.9 minutes) from the start of
 its make call to its end (``== all phases took``). In it 191 of the 192 tests
 passed and the one listed failing test failed as listed, the 34 mutants and
 the TX1 correction test bug were killed or proved equivalent, every proof task

@@ -48,11 +48,11 @@ s_apb ──► registers: shadow and active sets, status, counters             
 
 ## Measured results
 
-The latency, accuracy, coverage, mutant and proof rows were measured on
-commit `8cd2497`, whose RTL differs from the present RTL only in the gating of
-the ingest timeline. The synthesis, gate-level, layout and joined-timing rows
-were measured on commit `0161b08`, whose RTL is the present RTL but for one
-assertion of a bound checker. The detection rows were measured by `make
+The latency, accuracy, coverage, mutant, proof and run-time rows were
+measured by `.ci/run` on commit `253d89d`, and later commits change documents
+only. The synthesis, gate-level, layout and joined-timing rows were measured
+on commit `0161b08`, whose RTL is that of `253d89d` but for one assertion of a
+bound checker. The detection rows were measured by `make
 detect` through the model of commit `4d8b10d`. The model has changed since
 only in its paced replay below the minimum spacing, which `make detect` does
 not use.
@@ -74,7 +74,7 @@ not use.
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set | 24 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, same set | 3.3 (4 in 60) | 9.5 (8 in 42) | at most 1 | `make detect` |
-| Time of `.ci/run` on 8 cores | 14.4 minutes, both builds | | half an hour | `.ci/run` |
+| Time of `.ci/run` on 8 cores | 21.9 minutes, both builds | | half an hour | `.ci/run` |
 
 Timing details are in `doc/timing.rst` and the layouts in `doc/layout.rst`.
 Each build is past 40,000 cells, so `make pnr` lays it out unit by unit from
