@@ -14,3 +14,7 @@ set_input_delay  -max $port_max -clock clk $data_inputs
 set_input_delay  -min $port_min -clock clk $data_inputs
 set_output_delay -max $port_max -clock clk [all_outputs]
 set_output_delay -min $port_min -clock clk [all_outputs]
+
+# Wire to the next unit on every output, the 200 um of the joined timing
+set wire_load 34.7
+set_load -max $wire_load [all_outputs]
