@@ -51,6 +51,18 @@ The figures of the second row are measured by ``make test-bf_large`` and
 ``make test-bf_small``, which check every sample that found the beamformer
 idle.
 
+Run start
+---------
+
+The beamformer registers ``run_start`` and clears its queue, control state,
+per-slot state and outputs from that register, one cycle after the start.
+None of this state can be read over APB. The late clear is exact because a
+start comes only while the beamformer is idle, and no ``chirp_done``,
+``stft_read_done``, ``cen_valid``, ``cen_done`` or ``swap_ack`` arrives in
+the start cycle or the cycle after it. The queue is then empty and no output
+strobe can fire in either cycle. An input in one of those cycles is outside
+these rules, and the clear may drop it or cut its work short.
+
 Slot schedule
 -------------
 
@@ -158,7 +170,7 @@ and the centroid.
        ``cen_slot`` names the slot and ``cen_gen`` equals its stored
        generation
    * - All of them
-     - Cleared by ``run_start``
+     - Cleared in the cycle after ``run_start``
 
 A new generation is the table's generation differing from the stored one at
 the slot's write. The coefficient stage uses centroid 0 for such a slot, so
@@ -177,9 +189,10 @@ no sample is written, so a read never meets a write.
 Checks
 ------
 
-``brk_bf_checker.sv`` is bound to every ``brk_bf``. It asserts the swap
-handshake and its precondition, that no sample is pushed into a full queue,
-the fixed sample time, that no channel vector is read for a gap sample, that
+``brk_bf_checker.sv`` is bound to every ``brk_bf``. It asserts that a run
+start finds the unit idle with no input in the start cycle or the next, the
+swap handshake and its precondition, that no sample is pushed into a full
+queue, the fixed sample time, that no channel vector is read for a gap sample, that
 centroids arrive between samples, that no fill count passes 128, and the
 ring invariant: every slot written once per sample in slot order at one ring
 index, each sample at the index after the previous one, starting at 0 after

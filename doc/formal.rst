@@ -244,7 +244,8 @@ it.
        ``a_update_table``).
    * - ``bf``
      - A run starts only while the beamformer is idle, as the register file
-       starts it. No sample arrives while the queue holds eight, as the
+       starts it, and no input event arrives in the start cycle or the cycle
+       after it. No sample arrives while the queue holds eight, as the
        sample limit of the ingest timeline ensures. The checkers of
        ``brk_ingest`` and ``brk_bf`` assert this in simulation.
    * - ``ingest``

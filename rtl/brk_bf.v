@@ -80,6 +80,7 @@ module brk_bf #(
   wire                       queue_empty;
 
   // Control
+  reg                        start_reg;
   reg  [                1:0] state_reg;
   reg                        need_swap_reg;
   reg                        read_seen_reg;
@@ -184,8 +185,19 @@ module brk_bf #(
     chirp_done_desc[DESC_LAST]
   };
 
+  // Register the run start. Nothing that it clears is visible outside the
+  // unit, and a start comes only while the beamformer is idle with no input
+  // in its own or the next cycle, so the clear may land one cycle late.
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= run_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start_reg) begin
       pending_clip_reg <= 4'd0;
     end else if (chirp_done_valid) begin
       pending_clip_reg <= desc_last_tx ? 4'd0 : (pending_clip_reg | desc_clip);
@@ -198,7 +210,7 @@ module brk_bf #(
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (run_start),
+      .clear    (start_reg),
       .push     (sample_push),
       .push_data(sample_entry),
       .pop      (queue_pop),
@@ -216,7 +228,7 @@ module brk_bf #(
   assign sample_end = (state_reg == ST_DRAIN) && state_done_valid && (state_done_slot == LAST_SLOT);
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       state_reg     <= ST_IDLE;
       need_swap_reg <= 1'b0;
       swap_req_reg  <= 1'b0;
@@ -255,7 +267,7 @@ module brk_bf #(
 
   // Note the previous hop's column read and centroids
   always @(posedge clk) begin
-    if (!rst_n || run_start || (swap_req_reg && swap_ack)) begin
+    if (!rst_n || start_reg || (swap_req_reg && swap_ack)) begin
       read_seen_reg <= 1'b0;
       cen_seen_reg  <= 1'b0;
     end else begin
@@ -278,7 +290,7 @@ module brk_bf #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       hop_clip_acc_reg <= 4'd0;
     end else if (sample_start) begin
       hop_clip_acc_reg <= queue_head[ENTRY_CLIP_LSB+:4] |
@@ -291,7 +303,7 @@ module brk_bf #(
   assign step_last_bin = step_bin_reg == 3'd7;
 
   always @(posedge clk) begin
-    if (!rst_n || run_start || sample_start) begin
+    if (!rst_n || start_reg || sample_start) begin
       step_lead_reg <= 1'b1;
       step_slot_reg <= {SLOT_W{1'b0}};
       step_ch_reg   <= {CH_W{1'b0}};
@@ -438,7 +450,7 @@ module brk_bf #(
     if (!rst_n) begin
       ring_wr_en_reg <= 1'b0;
     end else begin
-      ring_wr_en_reg <= mac_valid & ~run_start;
+      ring_wr_en_reg <= mac_valid & ~start_reg;
     end
   end
 
@@ -467,7 +479,7 @@ module brk_bf #(
   ) u_state (
       .clk            (clk),
       .rst_n          (rst_n),
-      .run_start      (run_start),
+      .clear          (start_reg),
       .table_gen      (table_gen),
       .lookup_slot    (step_slot_reg),
       .lookup_velocity(lookup_velocity),
@@ -484,7 +496,7 @@ module brk_bf #(
 
   // Report the sample, and the hop after its last sample
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       sample_valid_reg <= 1'b0;
       hop_valid_reg    <= 1'b0;
     end else begin
@@ -494,7 +506,7 @@ module brk_bf #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       sample_last_reg <= 1'b0;
       sample_gap_reg  <= 1'b0;
       sample_tag_reg  <= {CV_TAG_W{1'b0}};
@@ -514,7 +526,7 @@ module brk_bf #(
   generate
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_info
       always @(posedge clk) begin
-        if (!rst_n || run_start) begin
+        if (!rst_n || start_reg) begin
           slot_info_reg[SLOT_INFO_W*slot+:SLOT_INFO_W] <= {SLOT_INFO_W{1'b0}};
         end else if (sample_end && (cur_sample_reg == LAST_SAMPLE)) begin
           slot_info_reg[SLOT_INFO_W*slot+:SLOT_INFO_W] <= {

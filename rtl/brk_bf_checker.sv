@@ -10,6 +10,8 @@ module brk_bf_checker #(
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    run_start,
+    input logic                                    chirp_done_valid,
+    input logic                                    busy,
     input logic                                    swap_req,
     input logic                                    swap_ack,
     input logic                                    stft_read_done,
@@ -96,6 +98,17 @@ module brk_bf_checker #(
       end
     end
   end
+
+  // Run start while idle and quiet, which the registered start relies on
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !busy)
+  else $error("run_start while the beamformer is busy");
+
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+    run_start |-> !chirp_done_valid && !stft_read_done && !cen_valid && !cen_done && !swap_ack
+        ##1 !chirp_done_valid && !stft_read_done && !cen_valid && !cen_done && !swap_ack)
+  else $error("beamformer input in the cycle of a run start or the next");
 
   // Swap handshake
   a_swap_held :
@@ -188,29 +201,31 @@ bind brk_bf brk_bf_checker #(
     .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
     .NUM_SLOTS       (NUM_SLOTS)
 ) u_bf_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run_start     (run_start),
-    .swap_req      (swap_req),
-    .swap_ack      (swap_ack),
-    .stft_read_done(stft_read_done),
-    .cen_done      (cen_done),
-    .cen_valid     (cen_valid),
-    .sample_valid  (sample_valid),
-    .sample_last   (sample_last),
-    .hop_valid     (hop_valid),
-    .cv_rd_en      (cv_rd_en),
-    .obs_ring_valid(ring_wr_en_reg),
-    .obs_ring_addr (ring_wr_addr_reg),
-    .obs_ring_data (ring_wr_data_reg),
-    .ring_rd_en    (ring_rd_en),
-    .ring_rd_addr  (ring_rd_addr),
-    .sample_start  (sample_start),
-    .sample_running(sample_running),
-    .cur_gap       (cur_gap_reg),
-    .queue_push    (sample_push),
-    .queue_full    (u_queue.count_reg == QUEUE_DEPTH),
-    .queue_pop     (queue_pop),
-    .queue_empty   (queue_empty),
-    .slot_fill     (slot_fill)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run_start       (run_start),
+    .chirp_done_valid(chirp_done_valid),
+    .busy            (busy),
+    .swap_req        (swap_req),
+    .swap_ack        (swap_ack),
+    .stft_read_done  (stft_read_done),
+    .cen_done        (cen_done),
+    .cen_valid       (cen_valid),
+    .sample_valid    (sample_valid),
+    .sample_last     (sample_last),
+    .hop_valid       (hop_valid),
+    .cv_rd_en        (cv_rd_en),
+    .obs_ring_valid  (ring_wr_en_reg),
+    .obs_ring_addr   (ring_wr_addr_reg),
+    .obs_ring_data   (ring_wr_data_reg),
+    .ring_rd_en      (ring_rd_en),
+    .ring_rd_addr    (ring_rd_addr),
+    .sample_start    (sample_start),
+    .sample_running  (sample_running),
+    .cur_gap         (cur_gap_reg),
+    .queue_push      (sample_push),
+    .queue_full      (u_queue.count_reg == QUEUE_DEPTH),
+    .queue_pop       (queue_pop),
+    .queue_empty     (queue_empty),
+    .slot_fill       (slot_fill)
 );

@@ -7,7 +7,7 @@ module brk_bf_state #(
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
-    input  wire                                    run_start,
+    input  wire                                    clear,
     input  wire [ `BRK_SLOT_GENS_W(NUM_SLOTS)-1:0] table_gen,
     input  wire [      `BRK_SLOT_W(NUM_SLOTS)-1:0] lookup_slot,
     output wire [             `BRK_VELOCITY_W-1:0] lookup_velocity,
@@ -61,7 +61,7 @@ module brk_bf_state #(
     if (!rst_n) begin
       write_valid_reg <= 1'b0;
     end else begin
-      write_valid_reg <= wb_valid & ~run_start;
+      write_valid_reg <= wb_valid & ~clear;
     end
   end
 
@@ -74,7 +74,7 @@ module brk_bf_state #(
     if (!rst_n) begin
       update_valid_reg <= 1'b0;
     end else begin
-      update_valid_reg <= write_valid_reg & ~run_start;
+      update_valid_reg <= write_valid_reg & ~clear;
     end
   end
 
@@ -92,7 +92,7 @@ module brk_bf_state #(
         gen_reg[slot]  <= 8'd0;
         fill_reg[slot] <= 8'd0;
       end
-    end else if (run_start) begin
+    end else if (clear) begin
       for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
         fill_reg[slot] <= 8'd0;
       end
@@ -109,7 +109,7 @@ module brk_bf_state #(
   // Replace the centroid from a column of the current generation
   always @(posedge clk) begin
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      if (!rst_n || run_start) begin
+      if (!rst_n || clear) begin
         velocity_reg[slot] <= 7'd0;
       end else if (update_valid_reg && update_new_gen_reg && update_slot_reg == slot[SLOT_W-1:0]) begin
         velocity_reg[slot] <= 7'd0;
@@ -128,11 +128,11 @@ module brk_bf_state #(
       end
       done_valid <= 1'b0;
     end else begin
-      delay_valid_reg[0] <= update_valid_reg & ~run_start;
+      delay_valid_reg[0] <= update_valid_reg & ~clear;
       for (stage = 1; stage < DONE_DELAY; stage = stage + 1) begin
-        delay_valid_reg[stage] <= delay_valid_reg[stage-1] & ~run_start;
+        delay_valid_reg[stage] <= delay_valid_reg[stage-1] & ~clear;
       end
-      done_valid <= delay_valid_reg[DONE_DELAY-1] & ~run_start;
+      done_valid <= delay_valid_reg[DONE_DELAY-1] & ~clear;
     end
   end
 

@@ -76,6 +76,13 @@ module bf_formal #(
   // Start a run only while the beamformer is idle, as the register file does
   always @(*) if (!init_reg && run_start) assume (rst_n && !u_bf.busy);
 
+  // Give no input in a start cycle or the next, as the idle pipeline ensures
+  reg start_prev_reg = 1'b0;
+  always @(posedge clk) start_prev_reg <= run_start;
+  always @(*)
+    if (!init_reg && (run_start || start_prev_reg))
+      assume (!chirp_done_valid && !stft_read_done && !cen_valid && !cen_done && !swap_ack);
+
   // Push no sample into a full queue, as the ingest timeline's sample limit ensures
   always @(*)
     if (!init_reg && rst_n && !run_start && u_bf.sample_push)
