@@ -196,6 +196,11 @@ together with the seed flags, so the first complete chirp of the new run's
 hop 0 starts a fresh sum even when the stopped run was also in hop 0, and
 even when bank 0 still holds an older hop's sums.
 
+The unit registers ``run_start`` and clears the seed and hop-start state one
+cycle later. A descriptor in that cycle is decided as the first one after the
+start. No descriptor can arrive in the start cycle itself, because ingest
+holds none while the pipeline is idle, and the checker asserts this.
+
 ``hp_done`` pulses once the ``chirp_done`` of a descriptor with the last-ramp
 flag has left and the last hop-power write of the hop's final complete chirp
 has landed. For a hop that ends in a complete chirp this is 17 cycles after
@@ -285,9 +290,10 @@ every top-level test. It tracks every background word from its lane-a point
 to its write, and every hop-power word from its lane-b point to its write:
 the read 10 cycles after lane b unless the chirp starts its hop, one write
 15 or 16 cycles after lane b, and no update lost or left over when the unit
-is idle. It also asserts the hop-start rule above, that the tracker reads a
-bank only while none of its words is owed a write and never while the bank
-is written or holds a write, and the channel-vector rules under Read ports.
+is idle. It also asserts that no descriptor arrives with ``run_start``, the
+hop-start rule above, that the tracker reads a bank only while none of its
+words is owed a write and never while the bank is written or holds a write,
+and the channel-vector rules under Read ports.
 
 ``make formal-clutter`` proves by induction in both builds, for a background
 word and a hop-power word chosen by the prover, the same schedule as the

@@ -112,6 +112,7 @@ module brk_clutter #(
   end
 
   // Seed and hop-start decisions, taken in admission order
+  reg                start_reg;
   reg  [ NUM_TX-1:0] seeded_reg;
   reg                hop_seen_reg;
   reg  [  HOP_W-1:0] last_hop_reg;
@@ -126,7 +127,7 @@ module brk_clutter #(
 
   assign param_push  = desc_valid & ~desc_data[DESC_GAP];
   assign push_shift  = desc_data[DESC_ALPHA_LSB+:SHIFT_W] - SHIFT_BASE;
-  assign seeded_base = run_start ? {NUM_TX{1'b0}} : seeded_reg;
+  assign seeded_base = start_reg ? {NUM_TX{1'b0}} : seeded_reg;
 
   generate
     if (NUM_TX == 2) begin : g_two_tx_seed
@@ -140,9 +141,20 @@ module brk_clutter #(
     end
   endgenerate
 
-  assign push_hop_start = run_start | ~hop_seen_reg |
+  assign push_hop_start = start_reg | ~hop_seen_reg |
       (desc_data[DESC_HOP_LSB+:HOP_W] != last_hop_reg);
   assign push_param = {push_seed, push_hop_start, desc_data[DESC_HOP_LSB], push_tx, push_shift};
+
+  // Register the run start. No descriptor arrives in the start cycle, and
+  // one in the next cycle sees start_reg, so the decisions are those of a
+  // clear in the start cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= run_start;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,7 +163,7 @@ module brk_clutter #(
     end else if (param_push) begin
       seeded_reg   <= seeded_base | seeded_mark;
       hop_seen_reg <= 1'b1;
-    end else if (run_start) begin
+    end else if (start_reg) begin
       seeded_reg   <= {NUM_TX{1'b0}};
       hop_seen_reg <= 1'b0;
     end

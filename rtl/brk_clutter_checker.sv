@@ -226,6 +226,10 @@ module brk_clutter_checker #(
     end
   end
 
+  // No descriptor in the start cycle, because the unit registers the start
+  no_descriptor_at_run_start :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) run_start |-> !desc_valid);
+
   hop_start_after_run_start :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       param_push && (run_start || !pushed_since_start) |-> push_hop_start);
