@@ -21,6 +21,12 @@ are resolved and not yet started (``doc/ingest.rst``, Timeline holds).
 ``sample_started`` pulses in the cycle a sample leaves the queue and feeds
 that count.
 
+A sample leaves the queue when ``sample_ready_reg`` is set, or in the cycle
+of ``swap_ack`` while ``swap_req`` is high. ``sample_ready_reg`` is set one
+cycle ahead for a queued sample in the idle state with no swap owed, and a
+swap request is raised only with a sample queued. The only path from an
+input to ``sample_started`` is therefore the AND-OR gate behind ``swap_ack``.
+
 The first sample of every hop after the run start's hop 0 waits until
 ``stft_read_done`` and ``cen_done`` of the previous hop have both been seen.
 ``swap_req`` then rises and stays high until ``swap_ack``. The sample leaves
@@ -190,8 +196,10 @@ Checks
 ------
 
 ``brk_bf_checker.sv`` is bound to every ``brk_bf``. It asserts that a run
-start finds the unit idle with no input in the start cycle or the next, the
-swap handshake and its precondition, that no sample is pushed into a full
+start finds the unit idle with no input in the start cycle or the next,
+that ``sample_ready_reg`` equals a queued sample in the idle state with no
+swap owed and that ``swap_req`` is high only in the swap state with a sample
+queued, the swap handshake and its precondition, that no sample is pushed into a full
 queue, the fixed sample time, that no channel vector is read for a gap sample, that
 centroids arrive between samples, that no fill count passes 128, and the
 ring invariant: every slot written once per sample in slot order at one ring

@@ -195,8 +195,10 @@ Properties
        (it ends at cycle 106 at the earliest), each slot's ring is written
        exactly once per sample, in slot order, at index slot x 128 + hop
        mod 8 x 16 + sample, no ring write falls outside a running sample and
-       ``sample_valid`` follows the write of the last slot. The datapath is cut
-       because the property does not depend on the values.
+       ``sample_valid`` follows the write of the last slot. A sample starts
+       exactly when a sample is queued and either the unit is idle with no
+       swap owed or ``swap_ack`` meets ``swap_req``. The datapath is cut
+       because the properties do not depend on the values.
 
 Contracts
 ---------

@@ -86,6 +86,7 @@ module brk_bf #(
   reg                        read_seen_reg;
   reg                        cen_seen_reg;
   reg                        swap_req_reg;
+  reg                        sample_ready_reg;
   wire                       sample_start;
   wire                       sample_running;
   wire                       sample_end;
@@ -218,10 +219,9 @@ module brk_bf #(
       .empty    (queue_empty)
   );
 
-  // Start a sample when one waits and the table is current
-  assign sample_start = ~queue_empty &
-      (((state_reg == ST_IDLE) && !need_swap_reg) ||
-       ((state_reg == ST_SWAP) && swap_req_reg && swap_ack));
+  // Start a sample when one waits and the table is current. A swap request
+  // is raised only in ST_SWAP with a sample queued.
+  assign sample_start = sample_ready_reg | (swap_req_reg & swap_ack);
   assign queue_pop = sample_start;
   assign sample_started = sample_start;
   assign sample_running = (state_reg == ST_RUN) || (state_reg == ST_DRAIN);
@@ -262,6 +262,18 @@ module brk_bf #(
           end
         end
       endcase
+    end
+  end
+
+  // Flag a queued sample in ST_IDLE with no swap owed, one cycle ahead
+  always @(posedge clk) begin
+    if (!rst_n || start_reg) begin
+      sample_ready_reg <= 1'b0;
+    end else if (state_reg == ST_IDLE) begin
+      sample_ready_reg <= queue_empty & sample_push & ~need_swap_reg;
+    end else begin
+      sample_ready_reg <= sample_end & ~need_swap_reg & (cur_sample_reg != LAST_SAMPLE) &
+          (~queue_empty | sample_push);
     end
   end
 

@@ -27,6 +27,9 @@ module brk_bf_checker #(
     input logic                                    ring_rd_en,
     input logic [     `BRK_RING_AW(NUM_SLOTS)-1:0] ring_rd_addr,
     input logic                                    sample_start,
+    input logic                                    sample_ready,
+    input logic                                    ready_now,
+    input logic                                    swapping,
     input logic                                    sample_running,
     input logic                                    cur_gap,
     input logic                                    queue_push,
@@ -109,6 +112,16 @@ module brk_bf_checker #(
     run_start |-> !chirp_done_valid && !stft_read_done && !cen_valid && !cen_done && !swap_ack
         ##1 !chirp_done_valid && !stft_read_done && !cen_valid && !cen_done && !swap_ack)
   else $error("beamformer input in the cycle of a run start or the next");
+
+  // Registered ready flag against the queue and state it stands for
+  a_sample_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) sample_ready == ready_now)
+  else $error("sample_ready differs from a queued sample in ST_IDLE with no swap owed");
+
+  a_swap_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+    swap_req |-> swapping && !queue_empty)
+  else $error("swap_req outside ST_SWAP or with the queue empty");
 
   // Swap handshake
   a_swap_held :
@@ -221,6 +234,9 @@ bind brk_bf brk_bf_checker #(
     .ring_rd_en      (ring_rd_en),
     .ring_rd_addr    (ring_rd_addr),
     .sample_start    (sample_start),
+    .sample_ready    (sample_ready_reg),
+    .ready_now       (~queue_empty & (state_reg == ST_IDLE) & ~need_swap_reg),
+    .swapping        (state_reg == ST_SWAP),
     .sample_running  (sample_running),
     .cur_gap         (cur_gap_reg),
     .queue_push      (sample_push),

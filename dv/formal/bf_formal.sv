@@ -128,6 +128,15 @@ module bf_formal #(
     end
   end
 
+  // Check the registered ready flag against the queue and the state
+  always @(posedge clk) begin
+    if (!init_reg) begin
+      a_start_exact : assert (u_bf.sample_start == (!u_bf.queue_empty &&
+          ((u_bf.state_reg == 2'd0 && !u_bf.need_swap_reg) ||
+           (u_bf.state_reg == 2'd1 && u_bf.swap_req_reg && swap_ack))));
+    end
+  end
+
   // Reach the end of a sample
   always @(posedge clk) if (!init_reg && rst_n) c_sample_done : cover (done_reg);
 
