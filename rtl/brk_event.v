@@ -277,9 +277,19 @@ module brk_event #(
     end
   end
 
+  // Register the start for the decision stages. A start comes only while the
+  // stages are empty, and no feature set can match an entry in the cycle after
+  // it, so their clear may land a cycle later.
+  reg start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) start_reg <= 1'b0;
+    else start_reg <= run_start;
+  end
+
   // Stage 1: find the pending hop of the feature set
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       f1_valid_reg <= 1'b0;
     end else begin
       f1_valid_reg <= feat_valid & (|match);
@@ -295,7 +305,7 @@ module brk_event #(
   assign f1_thr = entry_thr_reg[f1_entry_reg];
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       f2_valid_reg <= 1'b0;
     end else begin
       f2_valid_reg <= f1_valid_reg;

@@ -14,6 +14,7 @@ module brk_event_checker #(
     input wire [                  `BRK_FEAT_W-1:0] feat_data,
     input wire [      `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
     input wire [`BRK_SLOT_STATES_W(NUM_SLOTS)-1:0] slot_state,
+    input wire [`BRK_SLOT_STATES_W(NUM_SLOTS)-1:0] stored_state,
     input wire [                    NUM_SLOTS-1:0] slot_held,
     input wire [                    NUM_SLOTS-1:0] alarm_slots,
     input wire [                              1:0] entry_valid,
@@ -49,12 +50,14 @@ module brk_event_checker #(
   logic [    GEN_W-1:0] past_gen   [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] table_live;
   logic [NUM_SLOTS-1:0] renewed;
+  logic [NUM_SLOTS-1:0] kept;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       table_gen[slot]  = track_table[TT_W*slot+TT_GEN_LSB+:GEN_W];
       table_live[slot] = track_table[TT_W*slot+TT_LIVE];
       renewed[slot]    = !table_live[slot] || table_gen[slot] != past_gen[slot];
+      kept[slot]       = table_live[slot] && table_gen[slot][0] == past_gen[slot][0];
     end
   end
 
@@ -124,12 +127,15 @@ module brk_event_checker #(
 
       a_renewed_monitor :
       assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-          renewed[s] |-> slot_state[3*s+:3] == EV_MONITOR && !slot_held[s] && !alarm_slots[s])
+          renewed[s] |-> slot_state[3*s+:3] == EV_MONITOR && !(slot_held[s] && kept[s]) && !alarm_slots[s])
       else $error("slot %0d renewed by the swap reads state %0d", s, $sampled(slot_state[3*s+:3]));
 
+      // slot_held decodes the state flops alone, and the tracker masks it
+      // with the same lowest-bit compare as kept
       a_flags :
       assert property (@(posedge clk) disable iff (!rst_n || in_reset)
-          slot_held[s] == (slot_state[3*s+:3] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}) &&
+          slot_held[s] == (stored_state[3*s+:3] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}) &&
+          (slot_held[s] && kept[s]) == (slot_state[3*s+:3] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}) &&
           alarm_slots[s] == (slot_state[3*s+:3] == EV_ALARM))
       else $error("slot %0d held or alarm bit disagrees with state %0d", s, slot_state[3*s+:3]);
     end
@@ -213,6 +219,7 @@ bind brk_event brk_event_checker #(
     .feat_data        (feat_data),
     .track_table      (track_table),
     .slot_state       (slot_state),
+    .stored_state     (u_state.stored_state),
     .slot_held        (slot_held),
     .alarm_slots      (alarm_slots),
     .entry_valid      (entry_valid_reg),

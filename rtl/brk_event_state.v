@@ -39,6 +39,7 @@ module brk_event_state #(
 
   reg  [        NUM_SLOTS-1:0] parity_reg;
   wire [        NUM_SLOTS-1:0] renewed;
+  wire [STATE_W*NUM_SLOTS-1:0] stored_state;
   wire [STATE_W*NUM_SLOTS-1:0] current_state;
   wire [COUNT_W*NUM_SLOTS-1:0] current_count;
   wire [          COUNT_W-1:0] base_count;
@@ -82,8 +83,14 @@ module brk_event_state #(
       assign current_count[COUNT_W*s+:COUNT_W] = renewed[s] ? {COUNT_W{1'b0}} : count_reg;
 
       assign slot_state[STATE_W*s+:STATE_W] = state;
-      assign slot_held[s] = (state == EV_CANDIDATE) | (state == EV_STILL) | (state == EV_ALARM);
       assign alarm_slots[s] = state == EV_ALARM;
+
+      // Decode the held flag from the flops alone, to keep the table off the
+      // path into the tracker. The tracker masks the renewed slots itself.
+      assign stored_state[STATE_W*s+:STATE_W] = state_reg;
+      assign slot_held[s] = (stored_state[STATE_W*s+:STATE_W] == EV_CANDIDATE) |
+          (stored_state[STATE_W*s+:STATE_W] == EV_STILL) |
+          (stored_state[STATE_W*s+:STATE_W] == EV_ALARM);
     end
   endgenerate
 

@@ -7,6 +7,8 @@ module brk_event_formal_sva #(
     input wire                   clk,
     input wire                   rst_n,
     input wire [3*NUM_SLOTS-1:0] slot_state,
+    input wire [3*NUM_SLOTS-1:0] stored_state,
+    input wire [  NUM_SLOTS-1:0] renewed,
     input wire [  NUM_SLOTS-1:0] slot_held,
     input wire [  NUM_SLOTS-1:0] alarm_slots,
     input wire                   fifo_wr,
@@ -35,6 +37,7 @@ module brk_event_formal_sva #(
   generate
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
       wire [2:0] state = slot_state[3*s+:3];
+      wire [2:0] stored = stored_state[3*s+:3];
 
       f_state_legal :
       assert property (@(posedge clk) disable iff (!rst_n) state <= ALARM)
@@ -42,7 +45,8 @@ module brk_event_formal_sva #(
 
       f_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          slot_held[s] == (state == CANDIDATE || state == STILL || state == ALARM) &&
+          slot_held[s] == (stored == CANDIDATE || stored == STILL || stored == ALARM) &&
+          (slot_held[s] && !renewed[s]) == (state == CANDIDATE || state == STILL || state == ALARM) &&
           alarm_slots[s] == (state == ALARM))
       else $error("slot %0d held or alarm flag disagrees with state %0d", s, state);
 
@@ -84,19 +88,21 @@ endmodule
 bind brk_event brk_event_formal_sva #(
     .NUM_SLOTS(NUM_SLOTS)
 ) u_brk_event_formal_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .slot_state (slot_state),
-    .slot_held  (slot_held),
-    .alarm_slots(alarm_slots),
-    .fifo_wr    (fifo_wr),
-    .beat_first (beat_first_reg),
-    .fifo_count (fifo_count),
-    .out_beat   (out_beat_reg),
-    .tvalid     (m_axis_evt_tvalid),
-    .tready     (m_axis_evt_tready),
-    .tdata      (m_axis_evt_tdata),
-    .tlast      (m_axis_evt_tlast)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slot_state  (slot_state),
+    .stored_state(u_state.stored_state),
+    .renewed     (u_state.renewed),
+    .slot_held   (slot_held),
+    .alarm_slots (alarm_slots),
+    .fifo_wr     (fifo_wr),
+    .beat_first  (beat_first_reg),
+    .fifo_count  (fifo_count),
+    .out_beat    (out_beat_reg),
+    .tvalid      (m_axis_evt_tvalid),
+    .tready      (m_axis_evt_tready),
+    .tdata       (m_axis_evt_tdata),
+    .tlast       (m_axis_evt_tlast)
 );
 
 // Check the register file response, W1C bits and the active set

@@ -177,11 +177,14 @@ module event_formal #(
   generate
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
       wire [2:0] state = slot_state[3*s+:3];
+      wire [2:0] stored = u_event.u_state.stored_state[3*s+:3];
+      wire kept = track_table[TT_W*s+TT_LIVE] & (track_table[TT_W*s+TT_GEN_LSB] == past_gen_reg[s][0]);
 
       always @(posedge clk) begin
         if (!init_reg && rst_n) begin
           a_state_legal : assert (state <= EV_ALARM);
-          a_held : assert (slot_held[s] == (state == EV_CANDIDATE || state == EV_STILL || state == EV_ALARM));
+          a_held : assert ((slot_held[s] && kept) == (state == EV_CANDIDATE || state == EV_STILL || state == EV_ALARM));
+          a_held_stored : assert (slot_held[s] == (stored == EV_CANDIDATE || stored == EV_STILL || stored == EV_ALARM));
           a_alarm_slot : assert (alarm_slots[s] == (state == EV_ALARM));
           a_parity : assert (u_event.u_state.parity_reg[s] == past_gen_reg[s][0]);
           if (renewed[s]) a_renewed_monitor : assert (state == EV_MONITOR);

@@ -244,9 +244,25 @@ module tb_event #(
     return entries;
   endfunction
 
-  // Check the slot outputs against the reference, as a register read sees them
-  task automatic check_slots(input string when);
+  // Lowest generation bit of each slot in the cycle before, as the tracker keeps it
+  logic [NUM_SLOTS-1:0] past_parity = '0;
+
+  // Check the slot outputs against the reference, as a register read sees them.
+  // slot_held follows the state flops, which a swap clears one cycle late, so
+  // it is compared once masked as the tracker masks it and once bare, against
+  // the state before the swap in the first cycle after one.
+  task automatic check_slots(input string when, input bit stored[NUM_SLOTS] = '{default: 1'b0},
+                             input bit use_stored = 1'b0);
+    bit expect_held;
+    bit kept;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      expect_held = model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM};
+      kept = track_table[TT_W*slot+TT_LIVE] &&
+          track_table[TT_W*slot+TT_GEN_LSB] == past_parity[slot];
+      if ((slot_held[slot] && kept) !== expect_held)
+        fail($sformatf("slot %0d masked held flag wrong %s", slot, when));
+      if (slot_held[slot] !== (use_stored ? stored[slot] : expect_held))
+        fail($sformatf("slot %0d held flag of the state flops wrong %s", slot, when));
       if (slot_state[3*slot+:3] !== model_state[slot][2:0])
         fail($sformatf(
              "slot %0d state %0d %s, expected %0d",
@@ -255,8 +271,6 @@ module tb_event #(
              when,
              model_state[slot]
              ));
-      if (slot_held[slot] !== (model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM}))
-        fail($sformatf("slot %0d held flag wrong %s", slot, when));
       if (alarm_slots[slot] !== (model_state[slot] == EV_ALARM))
         fail($sformatf("slot %0d alarm flag wrong %s", slot, when));
     end
@@ -265,7 +279,9 @@ module tb_event #(
   // Track-table swap: a slot renewed or left free returns to MONITOR at once
   task automatic swap();
     bit renew;
+    bit held_before[NUM_SLOTS];
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      held_before[slot] = model_state[slot] inside {EV_CANDIDATE, EV_STILL, EV_ALARM};
       renew = $urandom_range(0, 99) < 4;
       if (renew) drive_gen[slot] = (drive_gen[slot] + 1) % 256;
       drive_live[slot] = $urandom_range(0, 99) >= 8;
@@ -279,7 +295,7 @@ module tb_event #(
     end
     track_table <= make_table();
     @(negedge clk);
-    check_slots("after the swap");
+    check_slots("after the swap", held_before, 1'b1);
     step(SWAP_CYCLES - 1);
     @(negedge clk);
     check_slots("after the swap settled");
@@ -611,6 +627,13 @@ module tb_event #(
       end_hop_reg <= hop_evt_hop;
       end_cfg_reg <= hop_evt_cfg;
     end
+  end
+
+  // Keep the lowest generation bits, after every stimulus process so that
+  // their random seeds stay as they were
+  always @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++)
+      past_parity[slot] <= rst_n ? track_table[TT_W*slot+TT_GEN_LSB] : 1'b0;
   end
 
 endmodule
