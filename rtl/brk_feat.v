@@ -559,16 +559,25 @@ module brk_feat #(
     end
   end
 
-  // History and swing
+  // Register the start for the history clear. A start comes only while no
+  // column context is held, so no entry reaches the history in the cycle
+  // after it.
+  reg        start_reg;
   wire       swing_valid;
   wire [6:0] swing;
 
+  always @(posedge clk) begin
+    if (!rst_n) start_reg <= 1'b0;
+    else start_reg <= run_start;
+  end
+
+  // History and swing
   brk_feat_history #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_history (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (run_start),
+      .clear        (start_reg),
       .in_valid     (final_valid_reg),
       .in_slot      (retire_info[CI_SLOT_LSB+:SLOT_W]),
       .in_generation(retire_info[CI_GEN_LSB+:GEN_W]),
