@@ -68,6 +68,14 @@ is not live. A renewed slot reads as MONITOR with a zero counter in that
 cycle, and its flops clear at the end of it. A slot that is not live is
 cleared in every cycle.
 
+``slot_state`` and ``alarm_slots`` show the slot as renewed from cycle b + 1.
+``slot_held`` is decoded from the state flops alone, so it still shows the
+old state in cycle b + 1 and falls at its end. The tracker masks it with its
+own table: a slot counts as held only while it is live and the lowest bit of
+its generation equals that bit of the cycle before, which is the same test
+as above. This keeps the table off the path from this unit into the
+tracker's association.
+
 The decision stage reads the state as the outputs show it and makes no
 generation compare of its own. This relies on two rules that the bound
 checker asserts in the event unit test and in every top-level test:
@@ -78,18 +86,31 @@ checker asserts in the event unit test and in every top-level test:
 * a table generation moves by at most one from one cycle to the next
   (``a_gen_step``).
 
-The checker also asserts that a renewed slot reads as MONITOR with HELD and
-its alarm bit clear (``a_renewed_monitor``), and that both pending-hop
+The checker also asserts that a renewed slot reads as MONITOR with its
+alarm bit clear and its held flag masked as the tracker masks it
+(``a_renewed_monitor``), that ``slot_held`` matches the state flops and,
+once masked, the state as read (``a_flags``), and that both pending-hop
 entries are free and ``busy`` is low in the cycle of a run start
-(``a_start_idle``). A run start clears the slot state but not the entries,
-because a run starts only while ``STATUS.BUSY`` is low, and ``busy`` is high
-while an entry is pending.
+(``a_start_idle``).
 
-The three slot outputs are combinational from the table entries, so a path
-runs from the tracker's table flops through one compare and one select in
-this unit into the register read select and the tracker's association. It is
-the unit's latest path in ``make synth-unit UNIT=brk_event BUILD=large``,
-with a worst slack of +623 ps at 600 MHz.
+A run start clears the slot state and counters at once, because a register
+read in the cycle after the start must see them cleared. It does not touch
+the entries, because a run starts only while ``STATUS.BUSY`` is low, and
+``busy`` is high while an entry is pending. The valid flags of decision
+stages 1 and 2 clear from a registered copy of ``run_start`` at the end of
+the cycle after the start. The stages are empty at a start, since ``busy``
+covers them, and in the cycle after it no feature set can match an entry,
+because the ingest unit shows the start event (``hop_evt_start`` high) in
+that cycle and an entry opens only at a hop end. The late clear is therefore
+exact.
+
+``slot_state`` and ``alarm_slots`` are combinational from the table entries,
+so a path runs from the tracker's table flops through one compare and one
+select in this unit into the register read select, which registers it.
+``slot_held`` starts at the state flops. The unit's latest path in ``make
+synth-unit UNIT=brk_event BUILD=large`` runs from the table entries through
+the renewal test and the next-state logic of stage 3 into the staged
+records, with a worst slack of +598.5 ps at 600 MHz.
 
 Release
 -------
@@ -148,7 +169,9 @@ hops, drops with a stalled sink and a run restart against a reference of the
 state table in the testbench. At every swap a slot gets a new generation with
 a probability of 4% and is left not live with 8%. The slot outputs are
 compared in the cycle after each swap, four cycles later and after each hop's
-decisions. Before each run start the test checks that both pending-hop
+decisions. ``slot_held`` is compared twice: masked as the tracker masks it
+against the reference state, and bare against the state before the swap in
+the cycle after a swap and against the reference state otherwise. Before each run start the test checks that both pending-hop
 entries are free. The test fails if any row of the table, the hold case, a
 generation change, a swap that renews or frees a held slot, a slot that is
 not live or an invalid column is never reached. The bound checker

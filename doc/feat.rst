@@ -107,7 +107,11 @@ The swing of a valid column is taken after its entry is pushed.
 
 ``brk_feat_history`` keeps 16 entries of seven bits for each slot and the
 generation of the slot's last column. A column of another generation, or the
-first column after ``run_start``, clears the history before its own entry.
+first column after a run start, clears the history before its own entry. The
+history clears from a registered copy of ``run_start``, at the end of the
+cycle after the start. A run starts only while ``busy`` is low, when no
+column context is held, and every column reaches the history while its
+context is still held, so no column is lost to the late clear.
 The minimum over the 16 entries takes two pipeline stages.
 
 Spectrogram stream
