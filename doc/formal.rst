@@ -109,8 +109,10 @@ Properties
        FIFO and reads from an empty one are left free, because the FIFO drops
        them.
    * - ``event``
-     - Every slot state code is legal. The held flag is high exactly in
-       CANDIDATE, STILL_CHECK and ALARM, and the alarm flag exactly in ALARM.
+     - Every slot state code is legal. The held flag is high exactly while
+       the state flops hold CANDIDATE, STILL_CHECK or ALARM, and, masked as
+       the tracker masks it, exactly while the slot reads as one of them. The
+       alarm flag is high exactly in ALARM.
        A slot is in STILL_CHECK or ALARM only after CANDIDATE and then
        STILL_CHECK in the same generation, with no return to MONITOR or
        MOTION and no swap that renews or frees the slot since. A slot that the
