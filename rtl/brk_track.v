@@ -92,6 +92,9 @@ module brk_track #(
   reg  [               CV_TAG_W-1:0] release_tag_reg;
   reg  [               CV_TAG_W-1:0] last_tag_reg;
   reg                                ack_reg;
+  reg                                start_reg;
+  reg                                power_wait_reg;
+  reg                                working_reg;
 
   wire                               hop_end = hop_end_valid;
   wire                               run_next = hop_end_cfg[HC_TRACK_EN] & hop_end_complete;
@@ -115,10 +118,21 @@ module brk_track #(
   wire [NUM_SLOTS*FIELD_ANGLE_W-1:0] core_det_angle;
   wire                               core_busy;
 
-  // The hop-end event arrives registered, one cycle after the hop end. Take
-  // the phase as already left idle in that cycle, so that every output keeps
-  // the cycle it would have with the event in the hop-end cycle itself.
+  // Delay the start for everything but the table
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= run_start;
+    end
+  end
+
+  // The hop-end event arrives registered, one cycle after the hop end. The
+  // swap handshake, the hold and the releases take the phase as already left
+  // idle in that cycle, so that they keep the cycles they would have with the
+  // event in the hop-end cycle itself.
   wire [                PHASE_W-1:0] phase_now;
+  reg  [                PHASE_W-1:0] phase_next;
 
   assign phase_now = (phase_reg == PH_IDLE) & hop_end ? (run_next ? PH_POWER : PH_READY) : phase_reg;
 
@@ -127,7 +141,7 @@ module brk_track #(
   wire apply_swap = ack_reg & (phase_now == PH_READY);
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       ack_reg <= 1'b0;
     end else begin
       ack_reg <= swap_req & table_ready & ~ack_reg;
@@ -136,23 +150,33 @@ module brk_track #(
 
   assign swap_ack         = ack_reg;
 
-  // Phase of the closed hop
-  assign core_start       = (phase_now == PH_POWER) & hp_done_valid;
+  // Phase of the closed hop. The hop power of a hop is done at least seven
+  // cycles after its hop-end event, and that of an older hop before the
+  // event, so the detector starts from the registered phase alone.
+  assign core_start       = power_wait_reg & hp_done_valid;
   assign core_assoc_start = (phase_reg == PH_DECIDE) & decided_reg;
 
+  always @* begin
+    case (phase_now)
+      PH_IDLE:   phase_next = PH_IDLE;
+      PH_POWER:  phase_next = core_start ? PH_SCAN : PH_POWER;
+      PH_SCAN:   phase_next = core_scan_done ? PH_DECIDE : PH_SCAN;
+      PH_DECIDE: phase_next = decided_reg ? PH_ASSOC : PH_DECIDE;
+      PH_ASSOC:  phase_next = core_assoc_done ? PH_READY : PH_ASSOC;
+      PH_READY:  phase_next = apply_swap ? PH_IDLE : PH_READY;
+      default:   phase_next = PH_IDLE;
+    endcase
+  end
+
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
-      phase_reg <= PH_IDLE;
+    if (!rst_n || start_reg) begin
+      phase_reg      <= PH_IDLE;
+      power_wait_reg <= 1'b0;
+      working_reg    <= 1'b0;
     end else begin
-      case (phase_now)
-        PH_IDLE:   phase_reg <= PH_IDLE;
-        PH_POWER:  phase_reg <= hp_done_valid ? PH_SCAN : PH_POWER;
-        PH_SCAN:   if (core_scan_done) phase_reg <= PH_DECIDE;
-        PH_DECIDE: if (decided_reg) phase_reg <= PH_ASSOC;
-        PH_ASSOC:  if (core_assoc_done) phase_reg <= PH_READY;
-        PH_READY:  phase_reg <= apply_swap ? PH_IDLE : PH_READY;
-        default:   phase_reg <= PH_IDLE;
-      endcase
+      phase_reg      <= phase_next;
+      power_wait_reg <= phase_next == PH_POWER;
+      working_reg    <= (phase_next != PH_IDLE) & (phase_next != PH_READY);
     end
   end
 
@@ -163,7 +187,7 @@ module brk_track #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       run_reg         <= 1'b0;
       decided_reg     <= 1'b0;
       last_sample_reg <= 1'b0;
@@ -179,7 +203,7 @@ module brk_track #(
 
   // Power bank held from its hop-power done until the tracker has read it
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       bank_busy_reg <= 2'b00;
     end else if (core_start) begin
       bank_busy_reg[hp_done_hop[0]] <= 1'b1;
@@ -224,11 +248,11 @@ module brk_track #(
   reg [HOLD_HOP_W-1:0] hold_hop_reg;
   reg second_last_reg;
 
-  wire power_ready = (phase_now != PH_POWER) | hp_done_valid;
+  wire power_ready = (phase_now != PH_POWER) | core_start;
   wire second_last_end = bf_sample_valid & (bf_sample_tag[3:0] == SECOND_LAST_SAMPLE);
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       second_last_reg <= 1'b0;
     end else if (bf_sample_valid) begin
       second_last_reg <= second_last_end;
@@ -236,7 +260,7 @@ module brk_track #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       hold_reg <= 1'b0;
     end else if (hop_end) begin
       hold_reg <= run_next & ~(power_ready & (second_last_reg | second_last_end));
@@ -253,9 +277,9 @@ module brk_track #(
     end
   end
 
-  // Raise the hold in the event cycle itself
-  assign cv_hold     = hop_end ? run_next : hold_reg;
-  assign cv_hold_hop = hop_end ? hop_end_hop[HOLD_HOP_W-1:0] : hold_hop_reg;
+  // Ingest raises the hold in the event cycle itself from its own event registers
+  assign cv_hold     = hold_reg;
+  assign cv_hold_hop = hold_hop_reg;
 
   // Detector: CA-CFAR and peak list, then the angle of each peak
   wire [              3:0] max_det = cfg_reg[HC_MAX_DET_LSB+:4];
@@ -287,7 +311,8 @@ module brk_track #(
   ) u_cfar (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (core_start),
+      .armed     (power_wait_reg),
+      .power_done(hp_done_valid),
       .bank      (hp_done_hop[0]),
       .guard     (cfg_reg[HC_GUARD_LSB+:4]),
       .train     (cfg_reg[HC_TRAIN_LSB+:4]),
@@ -306,7 +331,7 @@ module brk_track #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n || run_start || core_start) begin
+    if (!rst_n || start_reg || core_start) begin
       peaks_ready_reg   <= 1'b0;
       angle_started_reg <= 1'b0;
     end else begin
@@ -323,7 +348,8 @@ module brk_track #(
       .rst_n           (rst_n),
       .start           (angle_start),
       .second          (cfg_reg[HC_SECOND_LSB+:4]),
-      .det_valid       (det_found & det_mask),
+      .max_det         (max_det),
+      .det_found       (det_found),
       .det_bin         (det_bin),
       .cv_rd_en        (trk_cv_rd_en),
       .cv_rd_addr      (trk_cv_rd_addr),
@@ -358,6 +384,7 @@ module brk_track #(
   wire [   NUM_SLOTS-1:0] slot_active;
   wire [   NUM_SLOTS-1:0] slot_free;
   wire [   NUM_SLOTS-1:0] slot_expiring;
+  wire [   NUM_SLOTS-1:0] held_masked;
   wire [SLOT_CENTRES_W-1:0] slot_centre;
   wire [SLOT_RANGES_W-1:0] slot_start;
   wire [SLOT_CENTRES_W-1:0] slot_last;
@@ -375,7 +402,7 @@ module brk_track #(
       .slot_active   (slot_active),
       .slot_free     (slot_free),
       .slot_expiring (slot_expiring),
-      .slot_held     (slot_held),
+      .slot_held     (held_masked),
       .slot_centre   (slot_centre),
       .slot_start    (slot_start),
       .slot_last     (slot_last),
@@ -424,8 +451,22 @@ module brk_track #(
       assign start_entry[TT_ANGLE_LSB+:FIELD_ANGLE_W] =
           start_manual ? start_cfg[SC+SC_ANGLE_LSB+:FIELD_ANGLE_W] : {FIELD_ANGLE_W{1'b0}};
 
+      // Mask the held flag of a slot that is not live or was renewed by the
+      // last table change, the same way as the event unit masks its states
+      reg gen0_prev_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          gen0_prev_reg <= 1'b0;
+        end else begin
+          gen0_prev_reg <= gen[0];
+        end
+      end
+
+      assign held_masked[slot] = slot_held[slot] & entry_reg[TT_LIVE] & ~(gen[0] ^ gen0_prev_reg);
+
       // Tracker update
-      wire held = slot_held[slot];
+      wire held = held_masked[slot];
       wire picked = core_picked[slot];
       wire assigned = core_assigned[slot];
       wire claimed = core_claimed[slot];
@@ -541,7 +582,7 @@ module brk_track #(
 
       // Free slots hold range 0, span 1 and angle 0
       always @(posedge clk) begin
-        if (!rst_n || run_start || (apply_swap & ~kept) ||
+        if (!rst_n || start_reg || (apply_swap & ~kept) ||
             (core_assoc_done & (state_next == TS_FREE))) begin
           state_reg  <= TS_FREE;
           range_reg  <= {RANGE_W{1'b0}};
@@ -566,7 +607,7 @@ module brk_track #(
       // Mark a live slot that died and was claimed again in the same run, so
       // the swap still gives its new occupant a new generation
       always @(posedge clk) begin
-        if (!rst_n || run_start || apply_swap) begin
+        if (!rst_n || start_reg || apply_swap) begin
           reborn_reg <= 1'b0;
         end else if (core_assoc_done & ~manual) begin
           reborn_reg <= claimed & (state_reg == TS_LIVE);
@@ -589,8 +630,9 @@ module brk_track #(
   endgenerate
 
   // A table waiting for its swap is not work in progress: after a stop the
-  // swap never comes, and the next run start rebuilds the table anyway
-  assign busy = (phase_now != PH_IDLE) & (phase_now != PH_READY) | core_busy | release_reg |
-      ack_reg;
+  // swap never comes, and the next run start rebuilds the table anyway. The
+  // detector, angle step and association work only inside the working
+  // phases, so their busy flags are left out (the bound checker asserts it).
+  assign busy = working_reg | release_reg | ack_reg;
 
 endmodule

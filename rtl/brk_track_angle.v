@@ -10,7 +10,8 @@ module brk_track_angle #(
     input  wire                            rst_n,
     input  wire                            start,
     input  wire [       `BRK_SECOND_W-1:0] second,
-    input  wire [      `BRK_MAX_PEAKS-1:0] det_valid,
+    input  wire [                     3:0] max_det,
+    input  wire [      `BRK_MAX_PEAKS-1:0] det_found,
     input  wire [    `BRK_PEAK_BINS_W-1:0] det_bin,
     output wire                            cv_rd_en,
     output wire [$clog2(NUM_CH)+BIN_W-1:0] cv_rd_addr,
@@ -41,6 +42,17 @@ module brk_track_angle #(
   localparam [CH_W-1:0] LAST_CH = {CH_W{1'b1}};
   localparam [CH_W-1:0] ANGLE_FLIP = {1'b1, {(CH_W - 1) {1'b0}}};
 
+  // Peaks kept by MAX_DET
+  wire [`BRK_MAX_PEAKS-1:0] det_valid;
+
+  genvar peak;
+  generate
+    for (peak = 0; peak < `BRK_MAX_PEAKS; peak = peak + 1) begin : g_kept
+      localparam [3:0] PEAK_ID = peak;
+      assign det_valid[peak] = det_found[peak] & (PEAK_ID < max_det);
+    end
+  endgenerate
+
   // Channel-vector reads, C per detection
   reg                    reading_reg;
   reg  [      DET_W-1:0] read_det_reg;
@@ -69,14 +81,19 @@ module brk_track_angle #(
     end
   end
 
+  // Register the read address from the next detection and channel. The peak
+  // list is complete before the start and stays until the next detector
+  // start, so its bins are stable from the cycle before the first read.
+  reg  [CH_W+BIN_W-1:0] read_addr_reg;
+  wire [     DET_W-1:0] read_det_next =
+      start ? {DET_W{1'b0}} : (reading_reg & read_last_ch) ? next_det : read_det_reg;
+  wire [      CH_W-1:0] read_ch_next =
+      start ? {CH_W{1'b0}} : reading_reg ? read_ch_reg + 1'b1 : read_ch_reg;
+
   always @(posedge clk) begin
-    if (start) begin
-      read_det_reg <= {DET_W{1'b0}};
-      read_ch_reg  <= {CH_W{1'b0}};
-    end else if (reading_reg) begin
-      read_ch_reg <= read_ch_reg + 1'b1;
-      if (read_last_ch) read_det_reg <= next_det;
-    end
+    read_det_reg  <= read_det_next;
+    read_ch_reg   <= read_ch_next;
+    read_addr_reg <= {read_ch_next, det_bin[read_det_next*8+:BIN_W]};
     if (reading_reg & read_last) det_count_reg <= read_det_reg;
     return_index0_reg <= {read_det_reg, read_ch_reg};
     return_index1_reg <= return_index0_reg;
@@ -84,7 +101,7 @@ module brk_track_angle #(
   end
 
   assign cv_rd_en   = reading_reg;
-  assign cv_rd_addr = {read_ch_reg, det_bin[read_det_reg*8+:BIN_W]};
+  assign cv_rd_addr = read_addr_reg;
 
   reg vectors_read_reg;
 

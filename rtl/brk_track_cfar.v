@@ -8,7 +8,8 @@ module brk_track_cfar #(
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
-    input  wire                         start,
+    input  wire                         armed,
+    input  wire                         power_done,
     input  wire                         bank,
     input  wire [     `BRK_GUARD_W-1:0] guard,
     input  wire [     `BRK_TRAIN_W-1:0] train,
@@ -48,6 +49,9 @@ module brk_track_cfar #(
   localparam SHAPE_LINE = 32;
   localparam [BIN_W+2:0] LAST_BIN = NUM_BINS[BIN_W+2:0] - 1'b1;
   localparam [BIN_W-1:0] LAST_ADDR = LAST_BIN[BIN_W-1:0];
+
+  // Start on the hop-power done while the rest of the unit waits for it
+  wire start = armed & power_done;
 
   // Scan parameters, fixed for the hop. The evaluated bin trails the stream
   // by at least PEAK_MAX steps, so the peak test always has its neighbours.

@@ -26,7 +26,12 @@ module brk_track_checker #(
     input wire [                        2:0] phase_reg,
     input wire                               run_reg,
     input wire                               last_sample_reg,
-    input wire                               core_vectors_read
+    input wire                               core_vectors_read,
+    input wire                               power_wait_reg,
+    input wire                               working_reg,
+    input wire                               core_busy,
+    input wire                               core_start,
+    input wire                               power_done_now
 );
 
   // Sample the reset for the disable conditions. They read rst_n after the
@@ -37,6 +42,8 @@ module brk_track_checker #(
   always_ff @(posedge clk) in_reset <= !rst_n;
 
   localparam [2:0] PH_IDLE = 3'd0;
+  localparam [2:0] PH_POWER = 3'd1;
+  localparam [2:0] PH_READY = 3'd5;
 
   // Swap handshake and table stability
   ack_is_a_pulse :
@@ -105,6 +112,24 @@ module brk_track_checker #(
   one_release_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) core_vectors_read |-> !bf_sample_valid);
 
+  // Phase copies, and the work of the pieces inside the working phases,
+  // which lets busy leave out their own busy flags
+  power_wait_follows_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      power_wait_reg == (phase_reg == PH_POWER));
+
+  working_follows_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      working_reg == (phase_reg != PH_IDLE && phase_reg != PH_READY));
+
+  core_works_in_working_phases :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) core_busy |-> working_reg);
+
+  // The detector starts from the registered phase, which equals the phase
+  // look-ahead while no hop-power done comes in a hop-end event cycle
+  detector_start_without_look_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) core_start == power_done_now);
+
   hop_end_complete_flag_known :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) hop_evt_valid |-> !$isunknown(
       hop_evt_complete
@@ -132,11 +157,16 @@ bind brk_track brk_track_checker #(
     .hp_done_valid    (hp_done_valid),
     .hp_done_last_gap (hp_done_last_gap),
     .hp_bank_busy     (hp_bank_busy),
-    .cv_hold          (cv_hold),
+    .cv_hold          (cv_hold | (hop_end_valid & run_next)),
     .phase_reg        (phase_reg),
     .run_reg          (run_now),
     .last_sample_reg  (last_sample_reg),
-    .core_vectors_read(core_vectors_read)
+    .core_vectors_read(core_vectors_read),
+    .power_wait_reg   (power_wait_reg),
+    .working_reg      (working_reg),
+    .core_busy        (core_busy),
+    .core_start       (core_start),
+    .power_done_now   ((phase_now == PH_POWER) & hp_done_valid)
 );
 
 module brk_track_cfar_checker (

@@ -28,6 +28,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hop_end_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_hop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'hp_done_last_gap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'bf_sample_gap'*"
+// The busy flags of the tracker's pieces feed only the bound checker, which
+// asserts that they are high only in the working phases
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track.v" -match "*'core_busy'*"
 // Each adder stage passes the whole operands on and adds only its own chunk
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_add.v" -match "*'a_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brk_track_add.v" -match "*'b_*'*"

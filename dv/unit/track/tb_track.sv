@@ -211,6 +211,15 @@ module tb_track #(
     return bits;
   endfunction
 
+  // The unit takes a slot's held flag only while the slot is live in the table
+  function automatic logic [S-1:0] live_flags();
+    logic [TT_W*S-1:0] bits;
+    logic [S-1:0] live;
+    bits = model_table();
+    for (int i = 0; i < S; i++) live[i] = bits[i*TT_W+TT_LIVE];
+    return live;
+  endfunction
+
   function automatic int cfg_field(input logic [CFG_W-1:0] cfg, input int lsb, input int width);
     int value;
     value = 0;
@@ -771,6 +780,12 @@ module tb_track #(
     end
   end
 
+  // Form the hold in force as ingest does: the unit's hold, or the hop-end
+  // event of a hop with a tracker run in its own cycle
+  wire event_hold = hop_end_valid && hop_end_complete && hop_end_cfg[HC_TRACK_EN];
+  wire hold_in_force = cv_hold || event_hold;
+  wire [CV_TAG_W-5:0] hold_in_force_hop = event_hold ? hop_end_hop[CV_TAG_W-5:0] : cv_hold_hop;
+
   always @(negedge clk) begin
     if (rst_n) begin
       bit expected;
@@ -779,10 +794,15 @@ module tb_track #(
             hold_second_cycle;
       expected = hold_run && cycle > hold_end_cycle &&
           !(hold_clear_cycle >= 0 && cycle > hold_clear_cycle);
-      if (cv_hold !== expected)
-        fail($sformatf("channel-vector hold %b at cycle %0d, expected %b", cv_hold, cycle, expected
-             ));
-      if (cv_hold === 1'b1 && cv_hold_hop !== 3'(hop_evt_hop)) fail("hold names the wrong hop");
+      if (hold_in_force !== expected)
+        fail($sformatf(
+             "channel-vector hold %b at cycle %0d, expected %b", hold_in_force, cycle, expected));
+      if (cv_hold !== (expected && !event_hold))
+        fail($sformatf("unit hold %b at cycle %0d, expected %b", cv_hold, cycle,
+                       expected && !event_hold));
+      if (hold_in_force === 1'b1 && hold_in_force_hop !== 3'(hop_evt_hop))
+        fail("hold names the wrong hop");
+      if (cv_hold === 1'b1 && cv_hold_hop !== 3'(hop_evt_hop)) fail("unit hold names the wrong hop");
       if (expected) hold_cycles++;
     end
   end
@@ -828,7 +848,7 @@ module tb_track #(
     end
     repeat ($urandom_range(50, 400)) @(negedge clk);
     slot_held = (held < 0) ? S'($urandom()) & S'($urandom()) : S'(held);
-    if (cfg[HC_TRACK_EN] && complete) model_track(cfg, hop % 2, slot_held);
+    if (cfg[HC_TRACK_EN] && complete) model_track(cfg, hop % 2, slot_held & live_flags());
     decisions_done = 1'b1;
     @(negedge clk);
     decisions_done = 1'b0;
