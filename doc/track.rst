@@ -16,15 +16,26 @@ T_end + 1 from the registers of the ingest unit. The unit captures the hop's
 set, and the tracker runs for the hop when the set has ``TRACK_EN`` and
 ``hop_end_complete`` is high.
 
-In the event cycle the unit takes its phase as already past Idle, and
-``busy`` and the swap handshake follow that phase. ``cv_hold`` and
-``cv_hold_hop`` come from the event itself in that cycle. Each of them
-therefore keeps the cycle it would have with the event in T_end. The hop's
-set reaches ``cfg_reg`` one cycle later, which only a swap in the event cycle
-could see, so the checker asserts that no swap is acknowledged in that cycle.
-The run start comes straight from ``run_start`` with the active set on
-``start_cfg``, because the rebuilt table must be readable in ``SLOT_STATE``
-from the cycle after the start. The work then proceeds as follows.
+In the event cycle the swap handshake, the hold and the releases take the
+phase as already past Idle, so each of them keeps the cycle it would have with
+the event in T_end. ``busy``, ``cv_hold`` and ``cv_hold_hop`` come from
+registers and follow the event one cycle later. The ingest unit covers the
+event cycle from its own hop-event registers: its ``busy`` is high in the
+event cycle of a hop with a tracker run, and the hold in force there is high
+with the event's hop. The hop's set reaches ``cfg_reg`` one cycle later, which
+only a swap in the event cycle could see, so the checker asserts that no swap
+is acknowledged in that cycle.
+
+The run start loads the table straight from ``run_start`` with the active set
+on ``start_cfg``, because the rebuilt table must be readable in
+``SLOT_STATE`` from the cycle after the start. Every other register that the
+start clears takes ``start_reg`` and is cleared one cycle later. This is
+exact because a start comes only while the pipeline is idle, when every
+output but the table is already low, and no event, sample, done or swap
+request reaches the unit in the cycle after the start, so nothing reads the
+old values in that cycle. A swap request in that cycle would be answered one
+cycle late. The beamformer never makes one, because it holds a request only
+while it is busy. The work then proceeds as follows.
 
 .. list-table::
    :header-rows: 1
@@ -41,13 +52,35 @@ from the cycle after the start. The work then proceeds as follows.
        last sample follows the reads
    * - Decide
      - ``decisions_done`` of hop h
-     - The held flags are taken from ``slot_held``
+     - The held flags are taken from ``slot_held`` of live slots
    * - Associate
      - Nothing
      - Slot states are updated
    * - Ready
      - ``swap_req``
      - ``swap_ack`` pulses and the table changes at the end of the ack cycle
+
+The detector starts in the cycle of ``hp_done_valid`` while the phase is
+Power. ``brk_track_cfar`` forms this start itself from ``power_wait_reg``, a
+register copy of the Power phase, and from ``hp_done_valid`` and the bank bit
+``hp_done_hop[0]`` as they enter the unit. The start takes no account of a
+hop-end event in the same cycle. The hop power of hop h is complete in
+P(h) >= T_end(h) + 7, at least six cycles after the event reaches the unit,
+and the hop power of an older hop is complete before the event. Within the
+specification's rules the start therefore equals the start from the phase
+look-ahead, and the checker asserts that the two agree in every cycle.
+
+``busy`` is high while the phase is Power, Scan, Decide or Associate, kept in
+``working_reg``, and while a release or a swap ack is pending. The detector,
+the angle step and the association work only inside those phases, so their
+own busy flags are left out. The checker asserts this.
+
+``slot_held`` is the held decode of each slot's event state. The unit takes
+a slot's flag only while the slot is live in the table and its lowest
+generation bit is the same as in the cycle before, the same mask as the event
+unit applies to ``SLOT_STATE``. ``gen0_prev_reg`` holds that bit of the
+previous cycle and is reset by ``rst_n`` alone. The association runs long
+after the swap, so at that time the mask passes the flags of live slots.
 
 When the tracker does not run for hop h, the unit goes straight to Ready,
 ``hp_bank_busy`` and ``cv_hold`` stay low and ``cv_release`` follows every
@@ -68,17 +101,18 @@ Channel-vector hold
 
 When the hop's last sample is a gap, the groups that the tracker reads hold
 the latest complete chirp of each TX, whose own sample was released by the
-general rule, so the deferred release alone does not protect them. ``cv_hold``
-is therefore high from the event cycle of every hop with a tracker run, with
+general rule, so the deferred release alone does not protect them. The hold is
+therefore in force from the event cycle of every hop with a tracker run, with
 the hop number modulo 8 on ``cv_hold_hop``, and ingest admits no chirp of
-another hop while it is high. It falls after the later of two events:
-``hp_done`` of the hop, and the end of the beamformer's pass over sample 14
-(``bf_sample_valid`` with sample 14 in the tag). The end of sample 14 is kept
-in a flag until the next ``bf_sample_valid``, so the two events may come in
-either order. By the fall the beamformer has started the last sample, so the
-tracker's reads end a bounded time later. The specification gives that bound
-and the delay to the first write of a chirp admitted at the fall (Below the
-minimum spacing, Tracker).
+another hop while it is in force. ``cv_hold`` itself rises in the cycle after
+the event, and ingest adds the event cycle. It falls after the later of two
+events: ``hp_done`` of the hop, and the end of the beamformer's pass over
+sample 14 (``bf_sample_valid`` with sample 14 in the tag). The end of sample
+14 is kept in a flag until the next ``bf_sample_valid``, so the two events may
+come in either order. By the fall the beamformer has started the last sample,
+so the tracker's reads end a bounded time later. The specification gives that
+bound and the delay to the first write of a chirp admitted at the fall (Below
+the minimum spacing, Tracker).
 
 The hold falls before the tracker's reads begin. Holding until the reads end
 would delay the first chirp of the next hop in the large build at a sample
@@ -86,11 +120,11 @@ interval of one cycle, when that chirp's strobe cuts the last ramp short. The
 chirp is then due for admission N + 2 cycles after its strobe, and the
 tracker's reads can end more than 600 cycles after it. The margin rests on the
 pipeline latency from admission to the first write. The unit checker asserts
-that the hold is high only for a hop with a tracker run and is low during
-every tracker read. The top-level checker asserts that no chirp of a later hop
-writes a group before the tracker's last read (``a_cv_trk_hold``) and that
-each group holds a chirp of the tracked hop at the end of the hop's last
-sample (``a_cv_trk_hop_chirps``).
+that the hold in force is high only for a hop with a tracker run and is low
+during every tracker read. The top-level checker asserts that no chirp of a
+later hop writes a group before the tracker's last read (``a_cv_trk_hold``)
+and that each group holds a chirp of the tracked hop at the end of the hop's
+last sample (``a_cv_trk_hop_chirps``).
 
 Detector and association
 ------------------------
@@ -113,7 +147,8 @@ Detector and association
        sorted list of eight.
      - B + c + 19
    * - ``brk_track_angle``
-     - Reads the C channel vectors of each kept peak, then forms the four real
+     - Masks the peak list with ``MAX_DET`` and reads the C channel vectors of
+       each kept peak from a registered address, then forms the four real
        sums of every beam one channel a cycle and the exact D(a) through
        ``brk_track_square``. A second pass over each peak's stored D(a) finds
        the second angle, two cycles an angle, and SECOND D(a1) is formed from
@@ -139,6 +174,11 @@ places 2k (first angle) and 2k + 1 (second angle, valid when kept), so the
 place order is the detection order of the specification. The beam powers of
 two peaks are stored, because the second pass of one peak runs while the
 beams of the next are formed.
+
+The angle step forms the next read address from its next detection and
+channel and registers it. The peak list is complete when the detector ends,
+before the angle step starts, and stays until the next detector start, so the
+registered address equals the address of the peak list in every read cycle.
 
 Slots that this hop's update frees (a tentative slot that gets no detection,
 or a live slot that picked nothing and reaches ``DEATH``) count as free for
@@ -207,15 +247,17 @@ different angles, random CFAR, detection, gate, birth and death settings and
 random held flags. The testbench compares the table after every swap with a
 model written from the specification, checks that the table changes only at
 the end of an ack cycle, counts the channel-vector releases and their tags
-against the samples, and checks ``cv_hold`` in every cycle against the cycles
-of the hop end, ``hp_done`` and the end of sample 14. It fails when the
-tracker runs, the directed runs below included, see no detection, birth,
-death, death after shadowed runs, tracked hop ending in a gap, hop with no
-complete sample, hold that waited for sample 14, held slot, pair of equal
-peaks, equal beam power, second angle, birth kept out by a gate or by an
-earlier claim, gated detection outside a held slot's span or peak below the
-minimum range, or (with more than two slots) no shared detection or shadowed
-slot.
+against the samples, and checks the hold in force in every cycle against the
+cycles of the hop end, ``hp_done`` and the end of sample 14. It forms the hold
+in force as the ingest unit does and also checks ``cv_hold`` alone, which is
+low in the event cycle. The model takes the random held flags of live slots
+only, as the unit does. It fails when the tracker runs, the directed runs
+below included, see no detection, birth, death, death after shadowed runs,
+tracked hop ending in a gap, hop with no complete sample, hold that waited for
+sample 14, held slot, pair of equal peaks, equal beam power, second angle,
+birth kept out by a gate or by an earlier claim, gated detection outside a
+held slot's span or peak below the minimum range, or (with more than two
+slots) no shared detection or shadowed slot.
 
 Directed cases follow. ``dv/unit/track/directed.py`` holds a second,
 independent implementation of the detection, association and table rules in
