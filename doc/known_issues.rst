@@ -190,15 +190,18 @@ other kind is not excused.
        paths and renewed slots of the event proof.
    * - Restart timing in the model
      - Weakness
-     - The model does not time ``STATUS.BUSY`` exactly, so it refuses a
-       restart while the pipeline may still be busy.
-       ``test-top-dr-enable-restart`` therefore gives the model the enable
-       write at a later cycle that yields the same outputs.
+     - The model times the fall of ``STATUS.BUSY`` only in a paced case. In
+       any other case it refuses a restart while the pipeline may still be
+       busy, and ``test-top-dr-enable-restart``, which is not paced,
+       therefore gives the model the enable write at a later cycle that
+       yields the same outputs.
    * - Fall of ``BUSY`` below the minimum spacing
      - Test gap
      - The stop cases below the minimum spacing check only that ``BUSY``
        falls within a bound of twice a worst case (``doc/verification.rst``,
-       Timeline cases), because the model does not time ``BUSY``. In
+       Timeline cases). They poll ``BUSY`` from the testbench and do not
+       use the model's timed reads, which give the fall of ``BUSY`` in paced
+       cases. In
        ``test-top-large-desc-queue-stop`` the bound is 77,226 cycles and
        ``BUSY`` reads low 5,582 cycles after the stop, so a fall up to
        71,644 cycles later would still pass.

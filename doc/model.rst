@@ -203,8 +203,10 @@ Limits
 
 A write of 0 to ``CTRL.ENABLE`` stops the timeline in the next cycle, and a
 later write of 1 starts a new run in the cycle after it, with every generation
-advanced again and the hop numbers restarting at 0. The stopped run still
-beamforms the resolved samples of its unfinished hop. With ``reset_at`` in
+advanced again and the hop numbers restarting at 0. In a paced case the start
+waits for the fall of ``BUSY`` (below). Strobes in the start cycle are
+ignored. The stopped run still beamforms the resolved samples of its
+unfinished hop. With ``reset_at`` in
 ``case.txt`` the model keeps what was finished before the reset and lists
 nothing of that run after it. If ``CTRL.ENABLE`` is written again after the
 reset, the model starts a new run from the reset values, with every
@@ -237,10 +239,11 @@ fills an empty FIFO. A stall until a cycle may be combined with the windows.
 
 The model fails, rather than guessing, in these cases:
 
-* A restart, or a reset, that may fall while a unit is still busy with the
-  previous run. The model takes a chirp to be finished 4N + 100 cycles after
-  its last sample plus two beamformer passes of 8C + 8 cycles per slot, and a
-  hop to be finished after its last record. The ring samples of a hop cut by
+* A restart without ``paced``, or a reset, that may fall while a unit is
+  still busy with the previous run. The model takes a chirp to be finished
+  4N + 100 cycles after its last sample plus two beamformer passes of 8C + 8
+  cycles per slot, and a hop to be finished after its last record. A paced
+  case also fails when a start that waits for ``BUSY`` is cancelled. The ring samples of a hop cut by
   the reset must also not wait for the decisions of the hop before it.
 * An accepted strobe that finds no surely free chirp bank while a bank's
   read-out may still run. Without ``paced`` (below) the model treats a bank
@@ -267,7 +270,7 @@ The model fails, rather than guessing, in these cases:
 
 The model does not produce cycle timing beyond T_end(h), the release time and
 the status sampling cycle, except in a paced case. Of the register reads it
-models only the slot reads below, and it does not model the ``irq`` pin.
+models only the timed reads below, and it does not model the ``irq`` pin.
 
 Paced cases
 -----------
@@ -322,6 +325,15 @@ strobe in that cycle lies in it. Re-anchoring is skipped in a cycle in which eit
 A slot that waits for room in the clutter filter has not been issued, so it
 counts toward the first limit.
 
+After a stop the model takes ``BUSY`` to fall in the last of the cycles
+that Busy after a stop in the interface specification lists, from the paced
+times: w + 2 for an acquisition in progress at the stop write's access phase
+w, d + 1 for every resolved gap and d + 10 for every resolved chirp, v(m) + 2
+for every slow-time sample, Y(h) for every hop with a tracker run and
+X(h) + 4S + 2 for every hop that ended. A start requested while ``BUSY`` is
+high takes place in the cycle of its fall. A run stopped with nothing queued
+has no timed fall, and a case that reads ``BUSY`` after such a stop fails.
+
 A paced case fails in the model when more than eight samples would wait for
 the beamformer, when 128 or more slow-time samples are issued and not yet
 released, when a hop's swap comes after its hop-end event, and when no
@@ -362,4 +374,23 @@ live returns to MONITOR with HELD and its ``ALARM_SLOTS`` bit clear. The
 event state after each decision takes effect in cycle f + 2, with
 f = V(h) + 593 + 128s. A read returns the changes logged for cycles before
 its setup cycle. The testbench drives the reads from ``exp_reads.txt`` and
-scores them as the stream "slot reads".
+scores them as the stream "timed reads".
+
+Reads around starts and stops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A case with ``reads`` in ``case.txt`` (written by the plant from the case's
+``reads`` entries) gets reads of ``STATUS``, ``SLOT_STATE`` and
+``ALARM_SLOTS`` placed from the start cycle of a run, the access phase of its
+stop or the fall of ``BUSY`` after it, and ``dv/model/timed_reads.py`` gives
+their values. The case must be paced. ``STATUS`` returns RUNNING and
+START_PENDING of the access-phase cycle and ``BUSY`` and ANCHORED of the
+setup-phase cycle. ``BUSY`` is given after a stop and in the start cycle of a
+run started after a stop, where it is low, and is masked in a line's fourth
+field while a run is under way. ANCHORED is high when the access phase finds
+the run running and the anchoring strobe came before the setup cycle. The
+slot registers come from the slot log of the run started before the setup
+cycle, whose table the run start builds at the end of its start cycle. The
+model fails a read that overlaps another read or a timed write on the bus,
+and a case whose ``starts`` in ``case.txt`` differ from the start cycles it
+works out.

@@ -46,6 +46,8 @@ class Run:
         self.start = start
         self.stop = stop
         self.hops = hops
+        self.requested = None
+        self.fall = None
 
     def log(self, text):
         print(f"model: {text}", flush=True)
@@ -83,7 +85,32 @@ class Run:
                  f"{len(self.completed_hops)} of {self.hops} hops completed")
         self._chirp_path()
         self._hops()
+        self.fall = self.busy_fall()
         return self
+
+    def busy_fall(self):
+        """Cycle in which BUSY falls after the stop, from the paced times, or None."""
+        pace = self.timeline.pace
+        if pace is None or self.stop is None or self.timeline.truncated:
+            return None
+        build = self.build
+        w = self.stop - 1
+        falls = []
+
+        # An acquisition in progress at the stop
+        if self.timeline.acq is not None:
+            falls.append(w + 2)
+
+        # Every resolved slot on its way to the beamformer
+        for k, slot in self.timeline.slots.items():
+            falls.append(pace.slot_d[k] + (1 if slot.gap else 10))
+
+        # Beamformer passes, tracker tables and releases
+        falls += [v + 2 for v in pace.v.values()]
+        falls += [pace.table_ready(h) for h in pace.tracker_hops]
+        falls += [self.plan[h][0] + 4 * build.slots + 2 for h in self.completed_hops]
+        # With nothing queued there is no fall to time
+        return max(falls, default=None)
 
     # Ingest, range FFT and clutter for every complete chirp
     def _chirp_path(self):
@@ -210,6 +237,11 @@ class Run:
         table = None
         params = None
 
+        # The run start builds the table for hop 0 from the manual settings
+        initial = self._initial_table(self.timeline.hop_set(0).per_hop())
+        for i, entry in enumerate(initial):
+            self.slot_log.table(self.start, i, entry, True)
+
         # A stopped run still beamforms the resolved samples of its unfinished hop
         hops = list(self.completed_hops)
         partial = {}
@@ -228,11 +260,9 @@ class Run:
 
             # Swap the track table
             if table is None:
-                table = self._initial_table(hop_params)
+                table = [entry.copy() for entry in initial]
                 for s in state:
                     s.clear()
-                for i, entry in enumerate(table):
-                    self.slot_log.table(self.start, i, entry, True)
             else:
                 new_table = self._next_table(table, params)
                 swap = self.timeline.pace.swap(h) if self.timeline.pace is not None else None
@@ -339,10 +369,7 @@ class Run:
                 if params["track_en"]:
                     track_hop(self.tracker, tracked, held, self.hop_power[h], last[0], last[1],
                               steer, params)
-        if table is not None:
-            self.model.generations = [entry.generation for entry in table]
-        else:
-            self.model.generations = [(g + 1) & 0xFF for g in self.model.generations]
+        self.model.generations = [entry.generation for entry in (table or initial)]
         self.log(f"hop engine produced {len(self.records)} records and {len(self.columns)} columns")
 
     def _record(self, h, i, entry, s, f, valid, g, gaps, clip, alarm_entered, candidate_entered,
@@ -393,24 +420,43 @@ class Model:
 
     def _run_segments(self, segments, start, hops_left, limit=None):
         """Model the runs of one register file until limit. Returns the hops left."""
-        for stop, restart in segments:
+        requested = None
+        for index, (stop, restart) in enumerate(segments):
             if limit is not None and (stop is None or stop > limit):
                 stop, restart = limit, None
             run = Run(self, start, stop, hops_left).run()
+            run.requested = requested
             self.runs.append(run)
             hops_left -= len(run.completed_hops)
             if restart is None or hops_left <= 0:
                 break
-            if restart <= self._busy_until(run):
-                raise ModelError(f"restart at cycle {restart}: whether STATUS.BUSY is low depends on "
-                                 f"timing the specification does not fix")
-            self.log(f"run stopped at cycle {stop}, restarted at cycle {restart}")
-            start = restart
+
+            # A start requested while BUSY is high waits for its fall
+            if run.fall is None:
+                if restart <= self._busy_until(run):
+                    raise ModelError(f"restart at cycle {restart}: whether STATUS.BUSY is low depends "
+                                     f"on timing the specification does not fix")
+                begin = restart
+            else:
+                begin = max(restart, run.fall)
+                following = segments[index + 1][0] if index + 1 < len(segments) else None
+                if following is not None and following <= begin:
+                    raise ModelError(f"the start requested in cycle {restart} is cancelled before "
+                                     f"BUSY falls in cycle {run.fall}, which the model does not cover")
+            self.log(f"run stopped at cycle {stop}, BUSY falls in cycle {run.fall}, start requested "
+                     f"from cycle {restart}, restarted at cycle {begin}")
+            requested, start = restart, begin
         return hops_left
 
     def run(self):
         self.runs = []
         hops_left = self._run_segments(self.regs.run_segments(), -1, self.hops, self.reset_at)
+        if "starts" in self.options:
+            # The case placed its reads and strobes for these start cycles
+            want = [int(cycle) for cycle in self.options["starts"].split()]
+            got = [run.start for run in self.runs[1:]]
+            if want != got:
+                raise ModelError(f"runs start in cycles {got}, the case expects {want}")
         self.lost_runs = 0
         self.presented_before_reset = []
         if self.reset_at is not None:

@@ -35,6 +35,7 @@ class Pace:
         self.last_admit = None
         self.last_d = None
         self.held_d = []
+        self.slot_d = {}
         self.owner = {}
         self.sample_issue = {}
         self.sample_d = {}
@@ -76,6 +77,7 @@ class Pace:
         self.sample_issue.setdefault(16 * slot.hop + slot.sample, issue)
         self.last_issue = issue
         self.last_d = d
+        self.slot_d[k] = d
         self.held_d.append(d)
         if slot.tx == self.build.num_tx - 1:
             self._sample(slot, d)

@@ -11,6 +11,7 @@ from common import ModelError, hexw, pack_complex  # noqa: E402
 from model import Model  # noqa: E402
 from regs import ERR_NAMES  # noqa: E402
 from slot_reads import expected_reads  # noqa: E402
+import timed_reads  # noqa: E402
 
 
 def write_lines(path, lines):
@@ -75,11 +76,16 @@ def write_outputs(model, out):
     lines.append(f"IRQ_STATUS {model.irq_status:08x}")
     write_lines(out / "exp_status.txt", lines)
 
-    # Periodic reads of the slot registers
+    # Periodic reads of the slot registers and reads placed around starts and stops
+    reads = []
     if "state_reads" in model.options:
-        reads = expected_reads(model)
-        write_lines(out / "exp_reads.txt", reads)
-        model.log(f"{len(reads)} slot register reads predicted")
+        reads += [(int(line.split()[0]), line) for line in expected_reads(model)]
+    if "reads" in model.options:
+        reads += timed_reads.expected(model, model.writes)
+    if reads:
+        reads.sort(key=lambda read: read[0])
+        write_lines(out / "exp_reads.txt", [line for _, line in reads])
+        model.log(f"{len(reads)} register reads predicted")
 
 
 def main():

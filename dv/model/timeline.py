@@ -40,6 +40,8 @@ class Timeline:
         self.slots = {}
         self.t_end = {}
         self.stopped_at = None
+        self.anchor_cycle = None
+        self.truncated = False
 
     # Active sets
     def hop_set(self, hop):
@@ -149,6 +151,7 @@ class Timeline:
         if not self.anchored:
             if tx == 0:
                 self.anchored = True
+                self.anchor_cycle = cycle
                 self._accept(0, cycle)
             return
         if self.acq is not None:
@@ -211,7 +214,9 @@ class Timeline:
         n = self.build.n
         r = self.build.ramps_per_hop
         d_idx = int(np.searchsorted(cycles, start_cycle, side="left"))
-        s_idx = bisect.bisect_left([c for c, _ in strobes], start_cycle)
+
+        # Strobes in the cycle in which the run starts are ignored
+        s_idx = bisect.bisect_right([c for c, _ in strobes], start_cycle)
         stop = INF if stop_cycle is None else stop_cycle
 
         while True:
@@ -226,6 +231,8 @@ class Timeline:
                 t_sample = cycles[d_idx] if d_idx < n_samples else INF
             cycle = min(t_open, t_close, t_strobe, t_sample, stop)
             if cycle == INF or cycle > self.end_bound:
+                # Work left before the stop was not replayed past the last hop
+                self.truncated = cycle != INF and cycle < stop
                 break
             if cycle >= stop:
                 self.stopped_at = stop

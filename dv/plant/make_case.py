@@ -68,6 +68,7 @@ def build_schedule(spec, ramps, num_tx, spacing, first, samples, rng):
                          "tx": ramp % num_tx, "phys_tx": ramp % num_tx,
                          "strobe": True, "keep": samples, "present": True})
     strays = []
+    strobes = []
 
     # Apply the timeline faults in file order
     for fault in spec.get("faults", []):
@@ -98,9 +99,11 @@ def build_schedule(spec, ramps, num_tx, spacing, first, samples, rng):
                 later["absent"] = True
         elif kind == "stray":
             strays.append((fault["cycle"], fault.get("count", 1)))
+        elif kind == "strobe":
+            strobes.append((fault["cycle"], fault.get("tx", 0)))
         else:
             raise ValueError(f"unknown fault {kind}")
-    return schedule, strays
+    return schedule, strays, strobes
 
 
 def hex12(value):
@@ -167,7 +170,7 @@ def main():
           f"spacing {spacing}, interval {interval}", flush=True)
 
     # Lay out the timeline with its faults
-    schedule, strays = build_schedule(spec, ramps, num_tx, spacing, first, samples, rng)
+    schedule, strays, strobes = build_schedule(spec, ramps, num_tx, spacing, first, samples, rng)
 
     # Synthesize every ramp from the scene at its physical time
     scene_spec = spec.get("scene", {})
@@ -200,6 +203,10 @@ def main():
         for n in range(count):
             lanes = " ".join(hex12(int(v)) for v in rng.integers(-40, 40, 4))
             events.append((cycle + n, 1, f"D {cycle + n} {lanes}"))
+
+    # Add strobes without sample sets
+    for cycle, tx in strobes:
+        events.append((cycle, 0, f"S {cycle} {tx}"))
 
     # Keep one strobe and one sample set per cycle
     events.sort(key=lambda item: (item[0], item[1]))
@@ -293,6 +300,19 @@ def main():
             first = resolve_cycle(reads["from"], schedule, spacing, tol, ramps_per_hop)
             last = resolve_cycle(reads.get("to", end), schedule, spacing, tol, ramps_per_hop)
             entries["state_reads"] = f"{first} {min(last, end)} {reads.get('every', 150)}"
+        # Reads placed around run starts and stops, timed by the model
+        plans = []
+        for read in spec.get("reads", []):
+            ends = [read.get("from", read.get("at")), read.get("to", read.get("at"))]
+            points = []
+            for point in ends:
+                kind = [key for key in point if key != "offset"][0]
+                run = 0 if kind == "abs" else point[kind]
+                offset = point[kind] if kind == "abs" else point.get("offset", 0)
+                points.append(f"{kind}:{run}:{offset}")
+            plans.append(f"{address(read['name']):03x}@{'..'.join(points)}")
+        if plans:
+            entries["reads"] = " ".join(plans)
         for key, value in entries.items():
             handle.write(f"{key} {value}\n")
 

@@ -351,6 +351,7 @@ module tb_rsp #(
 
   longint      read_setup[$];
   logic [11:0] read_addr[$];
+  logic [31:0] read_mask[$];
   string       exp_reads[$];
   int          read_next = 0;
   int          fd_reads;
@@ -362,6 +363,9 @@ module tb_rsp #(
       words = split(exp_reads[i]);
       read_setup.push_back(words[0].atoi());
       read_addr.push_back(words[1].atohex());
+
+      // A fourth field masks the bits that the specification leaves open
+      read_mask.push_back((words.size() > 3) ? words[3].atohex() : 32'hFFFF_FFFF);
     end
     fd_reads = $fopen({case_dir, "/act_reads.txt"}, "w");
     if (exp_reads.size() > 0) $display("tb: %0d timed register reads", exp_reads.size());
@@ -375,8 +379,13 @@ module tb_rsp #(
                  read_addr[read_next], cycle - 2, pready, pslverr);
         errors++;
       end
-      score("slot reads", exp_reads,
-            $sformatf("%0d %03h %08h", cycle - 2, read_addr[read_next], prdata), fd_reads);
+      if (read_mask[read_next] == 32'hFFFF_FFFF)
+        score("timed reads", exp_reads,
+              $sformatf("%0d %03h %08h", cycle - 2, read_addr[read_next], prdata), fd_reads);
+      else
+        score("timed reads", exp_reads,
+              $sformatf("%0d %03h %08h %08h", cycle - 2, read_addr[read_next],
+                        prdata & read_mask[read_next], read_mask[read_next]), fd_reads);
       psel    <= 1'b0;
       penable <= 1'b0;
       read_next++;
@@ -1166,9 +1175,9 @@ module tb_rsp #(
                matched.exists(streams[i]) ? matched[streams[i]] : 0,
                mismatches.exists(streams[i]) ? mismatches[streams[i]] : 0);
     if (read_setup.size() > 0)
-      $display("tb: slot reads %0d matched, %0d mismatched, %0d not made",
-               matched.exists("slot reads") ? matched["slot reads"] : 0,
-               mismatches.exists("slot reads") ? mismatches["slot reads"] : 0,
+      $display("tb: timed reads %0d matched, %0d mismatched, %0d not made",
+               matched.exists("timed reads") ? matched["timed reads"] : 0,
+               mismatches.exists("timed reads") ? mismatches["timed reads"] : 0,
                read_setup.size() - read_next);
     if (read_next < read_setup.size()) begin
       errors++;
