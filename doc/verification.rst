@@ -104,7 +104,8 @@ Scenario file
        ramps), ``restart`` (the ramp sequence restarts shifted by cycles),
        ``stray`` (sample sets outside any ramp), ``absent`` (no strobe and no
        sample sets for a ramp, and with ``every`` for the same ramp of each
-       later period)
+       later period), ``strobe`` (a strobe with a TX index and no sample sets,
+       in a given cycle)
    * - ``reset``
      - A position as in ``registers`` where ``rst_n`` is pulled low for eight
        cycles. With ``"restart": true`` the plant repeats the writes made
@@ -124,6 +125,12 @@ Scenario file
      - A list of ``{"ramp", "spacing"}``: from that ramp on, strobes follow
        each other at the new spacing (the case writes ``RAMP_SPACING`` to
        match)
+   * - ``reads``
+     - Register reads placed from a run's start cycle (``start``), the
+       access phase of its stop (``stop``) or the fall of ``BUSY`` after it
+       (``fall``), each with a run index and an offset. An entry with
+       ``from`` and ``to`` gives back-to-back reads every two cycles. The
+       model works out the cycles and the values.
 
 The plant always writes ``RAMP_SPACING``, ``RAMP_TOL`` and ``IRQ_ENABLE``
 before the run, and clears ``CTRL.ENABLE`` half a ramp spacing after the last
@@ -181,6 +188,10 @@ Scoreboards
    * - Final status
      - APB reads of ``ERR_STATUS``, ``ERR_COUNT``, ``IRQ_STATUS``
      - ``exp_status.txt``, and ``irq`` against the status and enables
+   * - Timed reads
+     - APB reads with their setup phase in the cycles of ``exp_reads.txt``
+     - ``exp_reads.txt``, with a mask on the bits the specification leaves
+       open
 
 A line that differs prints its first differing fields. The testbench also
 checks that every complete chirp has written exactly its 4B channel-vector
@@ -1659,6 +1670,83 @@ from the hop of the model's last record.
        re-anchoring strobe has TX 1, so the first slot of hop 2 becomes a
        REANCHOR gap and the next slot takes the strobe
      - As above
+
+Start cases
+~~~~~~~~~~~
+
+These cases start runs in the cycle in which ``BUSY`` falls after a stop and
+read ``STATUS`` and the slot registers at the cycles that Run control, Busy
+after a stop, Access timing and Anchoring in ``doc/interface.rst`` fix.
+``dv/tests/make_start_cases.py`` writes them, and ``dv/tb/start.mk``
+registers them. They run the model paced, so it times the fall of ``BUSY``
+and the start (``doc/model.rst``), and each case lists the start cycles that
+it worked out from the specification's formulas (``starts`` in ``case.txt``).
+The model fails the case when its own start cycles differ. A stop in the
+cycle of a hop-end event gives a fall L_DEC + 4S - 1 cycles later. A stop 100
+cycles after a chirp's last sample set t0, in its read-out, gives a fall in
+t0 + 4N + K_CLUT + S (8C + 8) + 27 (1,169 cycles) in the small build, where
+the chirp completes its slow-time sample, and in t0 + 4N + K_CLUT + 11
+(2,104 cycles) in the large build, where it is a TX0 chirp. A start written
+two cycles after the stop waits for the fall. Every read checks all four
+bits of ``STATUS`` except ``BUSY`` while a run is under way, which the
+specification times only within three cycles. Every other output is
+compared with the model, as in the other top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hops
+     - Budget (cycles)
+     - What it checks
+   * - ``top-small-start-track``, ``top-large-start-track``
+     - 1 in each of 3 runs
+     - 146,371 and 337,259
+     - ``TRACK_EN`` set and one hop per run, stopped in the cycle of its
+       hop-end event. After the first stop, back-to-back ``STATUS`` reads
+       from the third cycle after it: ``BUSY`` high in every read set up before
+       its fall and low in the read set up in the fall and after it. After
+       the second and third stops, a start written while busy. Reads up to
+       the one whose access phase is the fall return ``START_PENDING`` and
+       ``BUSY`` high, and that read returns ``RUNNING`` (second stop). In
+       the third the last read is one cycle earlier and still returns
+       ``START_PENDING``. Every slot's ``SLOT_STATE`` from the cycle after
+       each start, a different slot first each time.
+   * - ``top-small-start-read-out``, ``top-large-start-read-out``
+     - 0, 3 runs of 2 to 5 ramps
+     - 42,277 and 74,711
+     - Two runs stopped in the read-out of a chirp and started again while
+       busy, read as above with the access phase in the fall and one cycle
+       before it. A TX0 strobe in each start cycle is ignored and the ramp
+       in the next cycle anchors: ``ANCHORED`` is low in the read set up in
+       the cycle of that ramp's strobe and high in the reads set up one and
+       two cycles later, and every chirp, channel vector and ring sample of
+       the new run follows that ramp.
+   * - ``top-small-start-held``, ``top-large-start-held``
+     - 32 in 3 runs and 12
+     - 105,633 and 167,759
+     - Gap hops every 60 cycles after one anchoring ramp, with thresholds
+       that drive every valid column through MOTION, CANDIDATE, STILL_CHECK
+       and ALARM. Slots made manual in hop 0 or hop 1 of a run are live from
+       hop 2 or hop 3 and lag the others. Each run stops in a hop end with slots in ALARM and
+       CANDIDATE, STILL_CHECK and MOTION, ALARM and CANDIDATE (small) or
+       ALARM, STILL_CHECK and CANDIDATE (large), and a start written while
+       busy follows. ``SLOT_STATE`` and ``ALARM_SLOTS`` show the held states
+       up to the start cycle, and from the cycle after it the table rebuilt
+       from the manual settings with every generation advanced, MONITOR and
+       ``HELD`` low. The slot read in the cycle after the start was in
+       ALARM, STILL_CHECK and CANDIDATE in the three small runs and in
+       ALARM in the large one.
+
+Other tests check neighbouring rules to the cycle.
+``test-regs-spec-busy-start-small`` and ``-large`` read a start written
+after a stop in the hop end of a hop without a tracker run, with the access
+phase in the fall and one cycle before it. ``test-regs-spec-busy-small`` and
+``-large`` read ``BUSY`` set up one cycle before its fall, in it and after it
+for the same stop, in a single read each. ``test-top-small-load-edges`` and
+``test-top-large-load-edges`` write ``CLUTTER`` in the cycle of a
+re-anchoring strobe that resolves the first slot of a hop, and the write
+joins the next load.
 
 
 Continuous integration
