@@ -213,7 +213,12 @@ stop, so a chirp that completed in the last running cycle is still read out.
 This matters for the last chirp of a hop. Its hop-end event has already been
 sent to the event unit, which would otherwise wait for the hop's feature sets
 for good. ``busy`` stays high while any bank is in use, a read-out is in its
-pipeline or a slot waits for its descriptor.
+pipeline or a slot waits for its descriptor. It is also high in the cycle of
+a hop-end event that the tracker takes up (complete sample and ``TRACK_EN``
+set), from a flag registered with the hop-end registers, so that the
+tracker's own ``busy`` needs no look-ahead on the event. The record of the
+hop's last slot keeps ``busy`` high in that cycle anyway, so the flag moves
+no cycle of ``busy``.
 
 Verification
 ------------

@@ -249,6 +249,7 @@ module brk_ingest #(
   reg [    HOP_W-1:0] hop_evt_hop_reg;
   reg                 hop_evt_complete_reg;
   reg [HOP_CFG_W-1:0] hop_evt_cfg_reg;
+  reg                 track_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -258,6 +259,14 @@ module brk_ingest #(
       hop_evt_valid_reg <= run_start | hop_end;
       hop_evt_start_reg <= run_start;
     end
+  end
+
+  // Flag a hop end that the tracker will work on. A hop end needs run, so it
+  // never meets run_start.
+  always @(posedge clk) begin
+    if (!rst_n) track_end_reg <= 1'b0;
+    else track_end_reg <= hop_end & timeline_end_complete &
+        hop_set_reg[timeline_end_hop[0]][HC_TRACK_EN];
   end
 
   always @(posedge clk) begin
@@ -284,6 +293,8 @@ module brk_ingest #(
   assign hop_end_cfg      = hop_evt_cfg_reg;
 
   assign ingest_err       = {clip_event, timeline_err};
-  assign busy             = (|bank_busy) | desc_pending | rd_busy;
+
+  // Busy also covers the event cycle of a hop end that the tracker takes up
+  assign busy             = (|bank_busy) | desc_pending | rd_busy | track_end_reg;
 
 endmodule

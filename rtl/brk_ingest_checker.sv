@@ -20,6 +20,9 @@ module brk_ingest_checker #(
     input wire                   hop_evt_valid,
     input wire                   hop_evt_start,
     input wire                   hop_end_valid,
+    input wire                   hop_end_complete,
+    input wire [`BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_end_cfg,
+    input wire                   track_end,
     input wire                   cfg_load,
     input wire [            4:0] queue_count,
     input wire [            3:0] desc_held,
@@ -194,6 +197,11 @@ module brk_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(run_start && hop_end_valid))
   else $error("registered hop end in the cycle of run_start");
 
+  a_track_end :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      track_end == (hop_end_valid && hop_end_complete && hop_end_cfg[HC_TRACK_EN]))
+  else $error("tracked hop-end flag differs from the registered hop end");
+
   // Samples waiting for the beamformer
   a_bf_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) samples_waiting <= BF_QUEUE_DEPTH)
@@ -240,6 +248,9 @@ bind brk_ingest brk_ingest_checker #(
     .hop_evt_valid  (hop_evt_valid),
     .hop_evt_start  (hop_evt_start),
     .hop_end_valid  (hop_end_valid),
+    .hop_end_complete(hop_end_complete),
+    .hop_end_cfg    (hop_end_cfg),
+    .track_end      (track_end_reg),
     .cfg_load       (cfg_load),
     .queue_count    (u_desc.count_reg),
     .desc_held      (u_desc.held_reg),
