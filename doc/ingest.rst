@@ -103,9 +103,14 @@ needs room and all of the following in the same cycle:
   holds the tag of the gap's own sample.
 * for the first chirp admitted in a hop, ``hp_bank_busy`` of the hop's parity
   is low.
-* ``cv_hold`` is low, or ``cv_hold_hop`` equals the chirp's hop number modulo
-  8. The tracker holds the chirps of later hops in this way
-  (``doc/track.rst``, Channel-vector hold).
+* the channel-vector hold in force is low, or its hop equals the chirp's hop
+  number modulo 8. The tracker holds the chirps of later hops in this way
+  (``doc/track.rst``, Channel-vector hold). Its hold registers
+  (``cv_hold``, ``cv_hold_hop``) take a hop end over one cycle after the
+  event, so in the cycle of a hop-end event the unit forms the hold itself
+  from its hop-end registers. The hold is then high when the hop has a
+  complete sample and ``TRACK_EN`` set in its per-hop set, and it carries
+  the ended hop. In every other cycle it is ``cv_hold`` with ``cv_hold_hop``.
 
 A chirp that waits keeps its bank and holds back every later descriptor. A
 slot that waits for room holds back the slots behind it in the same way, and

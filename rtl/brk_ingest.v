@@ -89,6 +89,10 @@ module brk_ingest #(
   wire               rd_release;
   wire               rd_busy;
 
+  // Channel-vector hold in force
+  wire               vectors_hold;
+  wire [ CV_TAG_W-5:0] vectors_hold_hop;
+
   brk_ingest_timeline #(
       .NUM_TX          (NUM_TX),
       .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
@@ -176,8 +180,8 @@ module brk_ingest #(
       .cv_release    (cv_release),
       .cv_release_tag(cv_release_tag),
       .hp_bank_busy  (hp_bank_busy),
-      .cv_hold       (cv_hold),
-      .cv_hold_hop   (cv_hold_hop),
+      .cv_hold       (vectors_hold),
+      .cv_hold_hop   (vectors_hold_hop),
       .desc_valid    (desc_valid),
       .desc_data     (desc_data),
       .desc_done     (desc_done),
@@ -291,6 +295,11 @@ module brk_ingest #(
   assign hop_end_hop      = hop_evt_hop_reg;
   assign hop_end_complete = hop_evt_complete_reg;
   assign hop_end_cfg      = hop_evt_cfg_reg;
+
+  // The tracker's hold registers follow a hop end one cycle later, so take
+  // the hold of the event cycle from the hop-end registers here
+  assign vectors_hold     = hop_end_valid ? track_end_reg : cv_hold;
+  assign vectors_hold_hop = hop_end_valid ? hop_evt_hop_reg[CV_TAG_W-5:0] : cv_hold_hop;
 
   assign ingest_err       = {clip_event, timeline_err};
 
