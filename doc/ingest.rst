@@ -32,8 +32,9 @@ Structure
    * - ``brk_ingest_hop_incr``
      - Hop counter increment with the carry across a register
    * - ``brk_ingest``
-     - Per-hop sets, the hop-end registers and the ``hop_evt_*`` and
-       ``hop_end_*`` outputs
+     - Start register, per-hop sets, the hop-end registers and the
+       ``hop_evt_*`` and ``hop_end_*`` outputs, the channel-vector hold in
+       force and ``busy``
 
 Timeline
 --------
@@ -168,9 +169,9 @@ The sample count adds the samples each cycle resolves (the resolved slots
 with the last TX index) and subtracts each ``bf_sample_start`` pulse. The
 samples resolved in cycle t are held in a register and added in cycle t + 1,
 as the descriptor queue adds its entering records, so both counts come from
-registers and stay off the strobe path. The count is cleared by
-``run_start`` only, because the samples resolved before a stop still pass
-through the beamformer. The checker asserts that the descriptor queue never
+registers and stay off the strobe path. The count is cleared only at a start
+(see Start), because the samples resolved before a stop still pass through
+the beamformer. The checker asserts that the descriptor queue never
 holds more than 16 slots, that no more than eight samples wait for the
 beamformer, and that no window opens and no re-anchoring takes place while
 the timeline is held.
@@ -207,6 +208,30 @@ hop and ORs in those resolved in the hop-end cycle. A stop clears it.
 
 Errors 0 to 7 pulse one cycle after their event, and CLIP two cycles after
 the chirp's last sample set.
+
+Start
+-----
+
+``run_start`` goes straight only into the start event registers and a
+start register of the unit. The start event leaves the unit in the cycle
+after ``run_start`` with hop 0 and the run-start set. Everything else that a
+start clears or loads takes the start register and changes one cycle later:
+the descriptor queue pointers and count, the slot position of the next
+descriptor, the channel-vector groups, the count of samples waiting for the
+beamformer and hop 0's copy of the per-hop set. This is exact because a
+start comes only while ``run`` is low and the whole pipeline is idle. The
+queue is then empty and no slot resolves in the start cycle, so none enters
+the queue or issues in the next cycle. The idle beamformer sends no
+``bf_sample_start`` then, and the timeline is not yet anchored, so a hold
+cannot act. The active set keeps its value through the start cycle and no
+load comes in the next one. The checker asserts the empty queue, the
+missing records and the missing ``bf_sample_start`` in the cycle after
+every start.
+
+The hop number, flag and set registers of the hop events take the start
+values by ``run`` rather than by ``run_start``. ``run`` is low at every start
+and high at every hop end, and the registers count only with the valid
+flag.
 
 Run stop
 --------

@@ -89,6 +89,9 @@ module brk_ingest #(
   wire               rd_release;
   wire               rd_busy;
 
+  // Start, registered for the state that nothing uses in the cycle after it
+  reg                start_reg;
+
   // Channel-vector hold in force
   wire               vectors_hold;
   wire [ CV_TAG_W-5:0] vectors_hold_hop;
@@ -104,7 +107,7 @@ module brk_ingest #(
       .adc_ramp_start  (adc_ramp_start),
       .adc_tx_index    (adc_tx_index),
       .run             (run),
-      .run_start       (run_start),
+      .start           (start_reg),
       .chirp_cfg       (chirp_cfg),
       .bank_busy       (bank_busy),
       .congested       (congested),
@@ -162,7 +165,7 @@ module brk_ingest #(
   ) u_desc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run_start     (run_start),
+      .start         (start_reg),
       .rec_valid     (rec_valid),
       .rec_chirp     (rec_chirp),
       .rec_bank      (rec_bank),
@@ -216,8 +219,18 @@ module brk_ingest #(
       .busy        (rd_busy)
   );
 
+  // Take run_start directly only into the start event and the start register.
+  // A start comes only with run low and the whole pipeline idle, and no slot
+  // resolves and no descriptor issues in the cycle after it, so every other
+  // clear can land one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) start_reg <= 1'b0;
+    else start_reg <= run_start;
+  end
+
   // Per-hop sets, the run-start set for hop 0 and each load after it. The
-  // run-start set is active from the cycle of run_start.
+  // run-start set is active from the cycle of run_start and still in place in
+  // the next cycle, which has no load, so hop 0's copy is taken then.
   reg                 load_capture_reg;
   reg                 load_parity_reg;
   reg [HOP_CFG_W-1:0] hop_set_reg      [0:1];
@@ -236,7 +249,7 @@ module brk_ingest #(
     if (!rst_n) begin
       hop_set_reg[0] <= {HOP_CFG_W{1'b0}};
       hop_set_reg[1] <= {HOP_CFG_W{1'b0}};
-    end else if (run_start) begin
+    end else if (start_reg) begin
       hop_set_reg[0] <= hop_cfg;
     end else if (load_capture_reg) begin
       hop_set_reg[load_parity_reg] <= hop_cfg;
@@ -248,6 +261,8 @@ module brk_ingest #(
   // flags of every unit. Both reach the other units in the next cycle. The
   // hop number, flag and set load in every cycle and count only with the
   // valid flag, which keeps the timeline's hop end off their load enables.
+  // They pick the start event's values by run, which is low at a start and
+  // high at every hop end, to keep run_start off their inputs.
   reg                 hop_evt_valid_reg;
   reg                 hop_evt_start_reg;
   reg [    HOP_W-1:0] hop_evt_hop_reg;
@@ -279,9 +294,9 @@ module brk_ingest #(
       hop_evt_complete_reg <= 1'b0;
       hop_evt_cfg_reg      <= {HOP_CFG_W{1'b0}};
     end else begin
-      hop_evt_hop_reg      <= run_start ? {HOP_W{1'b0}} : timeline_end_hop;
-      hop_evt_complete_reg <= ~run_start & timeline_end_complete;
-      hop_evt_cfg_reg      <= run_start ? hop_cfg : hop_set_reg[timeline_end_hop[0]];
+      hop_evt_hop_reg      <= run ? timeline_end_hop : {HOP_W{1'b0}};
+      hop_evt_complete_reg <= run & timeline_end_complete;
+      hop_evt_cfg_reg      <= run ? hop_set_reg[timeline_end_hop[0]] : hop_cfg;
     end
   end
 

@@ -193,6 +193,12 @@ module brk_ingest_checker #(
   ))
   else $error("start event not in the cycle after run_start");
 
+  // The start clears of the queue and the sample count land one cycle late
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(run_start) |-> queue_count == 5'd0 && rec_valid == 4'b0000 && !bf_sample_start)
+  else $error("slot, descriptor or beamformer start in the cycle after run_start");
+
   a_no_end_at_start :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(run_start && hop_end_valid))
   else $error("registered hop end in the cycle of run_start");

@@ -9,7 +9,7 @@ module brk_ingest_desc #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire                     run_start,
+    input  wire                     start,
     input  wire [              3:0] rec_valid,
     input  wire                     rec_chirp,
     input  wire                     rec_bank,
@@ -158,7 +158,7 @@ module brk_ingest_desc #(
   integer slot;
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start) begin
       write_ptr_reg <= {PTR_W{1'b0}};
       read_ptr_reg  <= {PTR_W{1'b0}};
       count_reg     <= {COUNT_W{1'b0}};
@@ -177,7 +177,7 @@ module brk_ingest_desc #(
 
   // Slot position of the next descriptor
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start) begin
       desc_ramp_reg     <= {RAMP_W{1'b0}};
       desc_hop_reg      <= 32'd0;
       tx0_gap_reg       <= 1'b0;
@@ -216,7 +216,7 @@ module brk_ingest_desc #(
       assign group_free[group] = ~tx_busy_reg[group] | released;
 
       always @(posedge clk) begin
-        if (!rst_n || run_start) begin
+        if (!rst_n || start) begin
           tx_busy_reg[group]   <= 1'b0;
           owner_tag_reg[group] <= {CV_TAG_W{1'b0}};
         end else if (claim) begin

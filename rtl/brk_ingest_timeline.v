@@ -13,7 +13,7 @@ module brk_ingest_timeline #(
     input  wire                                adc_ramp_start,
     input  wire                                adc_tx_index,
     input  wire                                run,
-    input  wire                                run_start,
+    input  wire                                start,
     input  wire [        `BRK_CHIRP_CFG_W-1:0] chirp_cfg,
     input  wire [                         1:0] bank_busy,
     input  wire                                congested,
@@ -144,7 +144,7 @@ module brk_ingest_timeline #(
   wire hold = congested | sample_limit;
 
   // Classify this cycle's events. Gate them with run alone, because a start
-  // comes only while run is low, and this keeps run_start off cfg_load.
+  // comes only while run is low, and this keeps the start off cfg_load.
   wire timeline_reset = ~run;
   wire sample = run & adc_valid & anchored_reg;
   wire strobe = run & adc_ramp_start;
@@ -465,7 +465,7 @@ module brk_ingest_timeline #(
       {2'b00, resolved_sample[2]} + {2'b00, resolved_sample[3]};
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start) begin
       samples_waiting_reg <= 4'd0;
       samples_new_reg     <= 3'd0;
     end else begin

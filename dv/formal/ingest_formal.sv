@@ -50,6 +50,14 @@ module ingest_formal #(
   wire        rd_release;
   wire        ram_rd_en;
 
+  // Register the start as brk_ingest does
+  reg start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) start_reg <= 1'b0;
+    else start_reg <= run_start;
+  end
+
   brk_ingest_desc #(
       .NUM_TX          (NUM_TX),
       .SAMPLES_PER_RAMP(SAMPLES_PER_RAMP),
@@ -57,7 +65,7 @@ module ingest_formal #(
   ) u_desc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run_start     (run_start),
+      .start         (start_reg),
       .rec_valid     (rec_valid),
       .rec_chirp     (rec_chirp),
       .rec_bank      (rec_bank),
@@ -159,7 +167,7 @@ module ingest_formal #(
   reg [ 4:0] sent_ramp_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       hop_reg  <= 32'd0;
       ramp_reg <= 5'd0;
     end else if (u_desc.issue) begin
@@ -185,7 +193,7 @@ module ingest_formal #(
   reg  [8:0] entry_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || run_start) begin
+    if (!rst_n || start_reg) begin
       tracking_reg <= 1'b0;
       due_reg      <= 1'b0;
     end else begin
@@ -211,6 +219,7 @@ module ingest_formal #(
   always @(posedge clk) begin
     if (!init_reg && rst_n) begin
       a_desc_issue : assert (desc_valid == sent_reg);
+      if (start_reg) a_start_quiet : assert (queued == 5'd0 && write_count == 3'd0 && !issue);
       if (desc_valid) begin
         a_desc_hop : assert (desc_data[DESC_HOP_LSB+:32] == sent_hop_reg);
         a_desc_sample : assert (desc_data[DESC_SAMPLE_LSB+:4] == ((NUM_TX == 2) ? sent_ramp_reg[4:1] : sent_ramp_reg[3:0]) &&

@@ -57,7 +57,7 @@ module timeline_legal #(
       .adc_ramp_start  (adc_ramp_start),
       .adc_tx_index    (adc_tx_index),
       .run             (run),
-      .run_start       (run_start),
+      .start           (run_start),
       .chirp_cfg       ({chirp_cfg[43:20], legal_spacing}),
       .bank_busy       (bank_busy),
       .congested       (congested),
