@@ -162,7 +162,9 @@ Properties
        from admission to the end of its read-out and is never read while it
        is being acquired. Chirps waiting in the queue hold distinct banks that
        have finished acquisition. The pipelined hop incrementer always
-       presents the next hop number when it is used.
+       presents the next hop number when it is used. The congestion flag
+       of the next cycle, registered, equals the queue level of that cycle
+       with its entering records reaching 8.
    * - ``stft``
      - A column opens only while a bank is free or is released in the same
        cycle. No bin is written into a bank that holds a finished column not
@@ -258,8 +260,9 @@ it.
        it acquires, records a chirp only after its acquisition, acquires and
        resolves nothing while the run is stopped, aborts the acquisition in
        progress in the first stopped cycle, and keeps the descriptor queue
-       within 16 entries. ``run_start`` comes while ``run`` is low, with the
-       queue empty and no read-out or acquisition in progress.
+       within 16 entries. The count of slots it resolves in a cycle equals
+       the records of the next cycle. ``run_start`` comes while ``run`` is
+       low, with the queue empty and no read-out or acquisition in progress.
 
 The timeline contract is checked in simulation by ``test-formal_sva_ingest``
 (below), not proved. The reader contract of ``stft`` is also asserted in simulation

@@ -169,12 +169,16 @@ The sample count adds the samples each cycle resolves (the resolved slots
 with the last TX index) and subtracts each ``bf_sample_start`` pulse. The
 samples resolved in cycle t are held in a register and added in cycle t + 1,
 as the descriptor queue adds its entering records, so both counts come from
-registers and stay off the strobe path. The count is cleared only at a start
+registers and stay off the strobe path. The hold itself is a register, set
+from both counts of the next cycle. For this the descriptor queue adds the
+records that the timeline resolves in the current cycle to its next level,
+and the timeline forms its next sample count. The count is cleared only at a start
 (see Start), because the samples resolved before a stop still pass through
 the beamformer. The checker asserts that the descriptor queue never
 holds more than 16 slots, that no more than eight samples wait for the
-beamformer, and that no window opens and no re-anchoring takes place while
-the timeline is held.
+beamformer, that the hold register equals the decode of both counts and
+that no window opens and no re-anchoring takes place while the timeline is
+held.
 
 Hop events and loads
 --------------------
@@ -182,7 +186,19 @@ Hop events and loads
 ``cfg_load`` is high in the cycle the window of a hop's first slot opens, from
 hop 1 on, or in the cycle of a re-anchoring strobe that resolves that slot
 before its window opens. The per-hop set on ``hop_cfg`` is captured in the
-next cycle and kept by hop parity until the hop's event. The start event
+next cycle and kept by hop parity until the hop's event.
+
+``cfg_load`` loads the whole active set of the register file in the same
+cycle, so it is formed from registers and the strobe ports alone: ``run``,
+the hold register and a window arm, or for a re-anchoring load
+``adc_ramp_start`` with the arm of its ``adc_tx_index``. The arms are set one
+cycle ahead from the timeline's next state, without the hold, which is
+applied in the load cycle. They use the re-anchoring length of the cycle in
+which they are set. This is exact because the active set changes only in the
+cycle after a load or while ``run`` is low, and no load can come in the
+cycle after either. The checker asserts ``cfg_load`` and the load parity
+against their decode from the state of the load cycle, and that the
+re-anchoring length changes only after a load or while ``run`` is low. The start event
 carries the run-start set and leaves the unit in the cycle after
 ``run_start``. The tracker takes ``run_start`` itself, so the track table is
 still rebuilt in the start cycle.

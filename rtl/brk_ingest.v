@@ -72,7 +72,8 @@ module brk_ingest #(
   wire               load_parity;
   wire [        7:0] timeline_err;
   wire [        1:0] bank_busy;
-  wire               congested;
+  wire               congested_next;
+  wire [        2:0] resolved_count;
   wire               desc_pending;
 
   // Banks and read-out
@@ -110,7 +111,7 @@ module brk_ingest #(
       .start           (start_reg),
       .chirp_cfg       (chirp_cfg),
       .bank_busy       (bank_busy),
-      .congested       (congested),
+      .congested_next  (congested_next),
       .bf_sample_start (bf_sample_start),
       .acq_write       (acq_write),
       .acq_write_bank  (acq_write_bank),
@@ -126,6 +127,7 @@ module brk_ingest #(
       .rec_chirp       (rec_chirp),
       .rec_bank        (rec_bank),
       .rec_cause       (rec_cause),
+      .resolved_count  (resolved_count),
       .hop_end         (hop_end),
       .hop_end_hop     (timeline_end_hop),
       .hop_end_complete(timeline_end_complete),
@@ -170,6 +172,7 @@ module brk_ingest #(
       .rec_chirp     (rec_chirp),
       .rec_bank      (rec_bank),
       .rec_cause     (rec_cause),
+      .resolved_count(resolved_count),
       .alpha_now     (chirp_cfg[CC_ALPHA_LSB+:4]),
       .bank_alpha    (bank_alpha),
       .bank_clip     (bank_clip),
@@ -191,7 +194,7 @@ module brk_ingest #(
       .rd_start      (rd_start),
       .rd_start_bank (rd_start_bank),
       .bank_busy     (bank_busy),
-      .congested     (congested),
+      .congested_next(congested_next),
       .pending       (desc_pending)
   );
 

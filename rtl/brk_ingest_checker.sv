@@ -39,7 +39,18 @@ module brk_ingest_checker #(
     input wire                   hold,
     input wire                   window_open,
     input wire                   reanchor,
-    input wire                   age_saturated
+    input wire                   age_saturated,
+    input wire [            5:0] queue_level,
+    input wire                   window_close,
+    input wire                   wrong_tx,
+    input wire                   win_open,
+    input wire [            4:0] ramp_w,
+    input wire                   hop_w_nonzero,
+    input wire                   hop_w_odd,
+    input wire [            2:0] outcome_accept,
+    input wire [            1:0] outcome_gap,
+    input wire                   load_parity,
+    input wire [            3:0] reanchor_length
 );
 
   `include "brk_defs.vh"
@@ -222,6 +233,52 @@ module brk_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) hold |-> !window_open && !reanchor)
   else $error("window opened or timeline re-anchored while held");
 
+  // The registered hold and loads against their decode in the cycle itself
+  a_hold_decode :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      hold == (queue_level >= 6'd8 || samples_waiting >= 4'd5))
+  else
+    $error(
+        "hold %0b with %0d slots and %0d samples waiting",
+        $sampled(hold),
+        $sampled(queue_level),
+        $sampled(samples_waiting)
+    );
+
+  logic first_w;
+  logic window_load;
+  logic late_load_w;
+  logic late_load_next;
+
+  assign first_w = (ramp_w == 5'd0);
+  assign window_load = window_open && first_w && hop_w_nonzero;
+  assign late_load_w = reanchor && !window_close && !wrong_tx && !win_open && first_w && hop_w_nonzero;
+  assign late_load_next = reanchor && ((outcome_accept[1] || outcome_gap[1]) && ramp_w == RAMPS_PER_HOP - 1 ||
+                                       outcome_accept[2] && ramp_w == RAMPS_PER_HOP - 2);
+
+  a_load_decode :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      cfg_load == (window_load || late_load_w || late_load_next))
+  else
+    $error(
+        "cfg_load %0b, decoded window %0b, re-anchoring on W %0b, after W %0b",
+        $sampled(cfg_load),
+        $sampled(window_load),
+        $sampled(late_load_w),
+        $sampled(late_load_next)
+    );
+
+  a_load_parity :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      cfg_load |-> load_parity == (hop_w_odd ^ (late_load_next && !window_load && !late_load_w)))
+  else $error("load parity %0b wrong", $sampled(load_parity));
+
+  // The load arms take the re-anchoring length a cycle early
+  a_length_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(run) && !$past(cfg_load) |-> $stable(reanchor_length))
+  else $error("re-anchoring length changed outside a load");
+
   // Ages stay below saturation, since no hold lasts 2^21 cycles
   a_age_room :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) !age_saturated)
@@ -273,5 +330,16 @@ bind brk_ingest brk_ingest_checker #(
     .hold           (u_timeline.hold),
     .window_open    (u_timeline.open),
     .reanchor       (u_timeline.reanchor),
-    .age_saturated  (u_timeline.age_saturated)
+    .age_saturated  (u_timeline.age_saturated),
+    .queue_level    (u_desc.count_reg + u_desc.write_count),
+    .window_close   (u_timeline.close),
+    .wrong_tx       (u_timeline.wrong_tx),
+    .win_open       (u_timeline.win_open_reg),
+    .ramp_w         (u_timeline.ramp_w_reg),
+    .hop_w_nonzero  (u_timeline.hop_w_nonzero_reg),
+    .hop_w_odd      (u_timeline.hop_w_reg[0]),
+    .outcome_accept (u_timeline.outcome_accept),
+    .outcome_gap    (u_timeline.outcome_gap),
+    .load_parity    (u_timeline.load_parity),
+    .reanchor_length(u_timeline.reanchor_length)
 );

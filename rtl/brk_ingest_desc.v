@@ -14,6 +14,7 @@ module brk_ingest_desc #(
     input  wire                     rec_chirp,
     input  wire                     rec_bank,
     input  wire [             11:0] rec_cause,
+    input  wire [              2:0] resolved_count,
     input  wire [              3:0] alpha_now,
     input  wire [              7:0] bank_alpha,
     input  wire [              7:0] bank_clip,
@@ -35,7 +36,7 @@ module brk_ingest_desc #(
     output wire                     rd_start,
     output wire                     rd_start_bank,
     output wire [              1:0] bank_busy,
-    output wire                     congested,
+    output wire                     congested_next,
     output wire                     pending
 );
 
@@ -155,6 +156,8 @@ module brk_ingest_desc #(
   assign desc_next[DESC_SAMPLE_GAP]     = last_tx & pair_gap;
 
   // Queue pointers and records
+  wire [COUNT_W-1:0] count_next = count_reg + {2'b00, write_count} -
+      {{(COUNT_W - 1) {1'b0}}, issue};
   integer slot;
 
   always @(posedge clk) begin
@@ -165,7 +168,7 @@ module brk_ingest_desc #(
     end else begin
       write_ptr_reg <= write_ptr_reg + {1'b0, write_count};
       if (issue) read_ptr_reg <= read_ptr_reg + 1'b1;
-      count_reg <= count_reg + {2'b00, write_count} - {{(COUNT_W - 1) {1'b0}}, issue};
+      count_reg <= count_next;
     end
   end
 
@@ -260,7 +263,7 @@ module brk_ingest_desc #(
   assign rd_start      = admit;
   assign rd_start_bank = head_bank;
   assign bank_busy     = bank_busy_reg;
-  assign congested     = (count_reg + {2'b00, write_count}) >= CONGEST_LEVEL;
+  assign congested_next = ~start & ((count_next + {2'b00, resolved_count}) >= CONGEST_LEVEL);
   assign pending       = head_valid | (|rec_valid) | desc_valid_reg;
 
 endmodule

@@ -16,7 +16,7 @@ module brk_ingest_timeline #(
     input  wire                                start,
     input  wire [        `BRK_CHIRP_CFG_W-1:0] chirp_cfg,
     input  wire [                         1:0] bank_busy,
-    input  wire                                congested,
+    input  wire                                congested_next,
     input  wire                                bf_sample_start,
     output wire                                acq_write,
     output wire                                acq_write_bank,
@@ -32,6 +32,7 @@ module brk_ingest_timeline #(
     output wire                                rec_chirp,
     output wire                                rec_bank,
     output wire [                        11:0] rec_cause,
+    output wire [                         2:0] resolved_count,
     output wire                                hop_end,
     output wire [              `BRK_HOP_W-1:0] hop_end_hop,
     output wire                                hop_end_complete,
@@ -138,10 +139,11 @@ module brk_ingest_timeline #(
     end
   end
 
-  // Hold the windows while the beamformer's queue could fill
+  // Hold the windows while the beamformer's queue could fill. The hold is
+  // registered from both counts of the next cycle.
+  reg hold_reg;
   wire [3:0] samples_waiting = samples_waiting_reg + {1'b0, samples_new_reg};
-  wire sample_limit = samples_waiting >= SAMPLE_LIMIT;
-  wire hold = congested | sample_limit;
+  wire hold = hold_reg;
 
   // Classify this cycle's events. Gate them with run alone, because a start
   // comes only while run is low, and this keeps the start off cfg_load.
@@ -337,19 +339,47 @@ module brk_ingest_timeline #(
   assign hop_end = |resolved_last;
   assign hop_end_hop = resolved_last[0] ? acq_hop_reg : hop_w_reg;
   assign hop_end_complete = end_complete;
-  // A re-anchoring strobe can resolve the first slot of a hop before its
-  // window opens, and that window then never opens, so load the hop's set in
-  // the resolving cycle instead
-  wire first_w = (ramp_w_reg == {RAMP_W{1'b0}});
-  wire first_w1 = wrap1 & (ramp_next1 == {RAMP_W{1'b0}});
-  wire first_w2 = wrap2 & (ramp_next2 == {RAMP_W{1'b0}});
-  wire late_load_w = reanchor & ~close & ~wrong_tx & ~win_open_reg & first_w & hop_w_nonzero_reg;
-  wire late_load_next = reanchor & ((outcome_accept[1] | outcome_gap[1]) & first_w1 |
-      outcome_accept[2] & first_w2);
-  wire window_load = open & first_w & hop_w_nonzero_reg;
 
-  assign cfg_load = window_load | late_load_w | late_load_next;
-  assign load_parity = hop_w_reg[0] ^ (late_load_next & ~window_load & ~late_load_w);
+  // Load a hop's set when the window of its first slot opens, from hop 1 on,
+  // or when a re-anchoring strobe resolves that slot before its window opens,
+  // since that window then never opens. cfg_load drives the whole active set
+  // in the same cycle, so it takes only the hold, run, the strobe and its TX
+  // index after arm registers that are set a cycle ahead (see below).
+  reg       window_arm_reg;
+  reg [1:0] load_arm_reg;
+  reg [1:0] next_arm_reg;
+
+  wire strobe_load = strobe & ~hold & load_arm_reg[adc_tx_index];
+  wire strobe_next = strobe & ~hold & next_arm_reg[adc_tx_index];
+  wire window_load = run & ~hold & window_arm_reg;
+
+  assign cfg_load = window_load | strobe_load;
+  assign load_parity = hop_w_reg[0] ^ (strobe_next & ~window_load);
+
+  // Next window slot state
+  reg anchored_next;
+  reg win_open_next;
+  reg ge_open_next;
+  reg ge_close_next;
+
+  always @(*) begin
+    anchored_next = anchored_reg | anchor;
+
+    win_open_next = win_open_reg;
+    if (advance != 2'd0) win_open_next = 1'b0;
+    else if (open) win_open_next = 1'b1;
+
+    if (accept) ge_open_next = open_early;
+    else if (advance != 2'd0) ge_open_next = 1'b0;
+    else ge_open_next = (age_reg >= open_m1_reg);
+
+    if (advance != 2'd0) ge_close_next = 1'b0;
+    else if (open) ge_close_next = (age_reg >= close_m1_reg);
+    else if (win_open_reg) ge_close_next = (age_reg >= close_m1_slot_reg);
+    else ge_close_next = 1'b0;
+  end
+
+  wire hop_w_nonzero_next = hop_w_nonzero_reg | ramp_w_wrap;
 
   // Window slot and base time
   always @(posedge clk) begin
@@ -365,37 +395,23 @@ module brk_ingest_timeline #(
       hop_w_reg         <= 32'd0;
       hop_w_nonzero_reg <= 1'b0;
     end else begin
-      if (anchor) anchored_reg <= 1'b1;
-
-      if (advance != 2'd0) win_open_reg <= 1'b0;
-      else if (open) win_open_reg <= 1'b1;
+      anchored_reg <= anchored_next;
+      win_open_reg <= win_open_next;
+      ge_open_reg  <= ge_open_next;
+      ge_close_reg <= ge_close_next;
 
       // Restart the age at an accepted strobe, or move the base on to E(W)
-      if (accept) begin
-        age_reg     <= AGE_ONE;
-        ge_open_reg <= open_early;
-      end else if (advance != 2'd0) begin
-        age_reg     <= age_reg + one_minus_sp_reg;
-        ge_open_reg <= 1'b0;
-      end else begin
-        if (anchored_reg && !age_saturated) age_reg <= age_reg + AGE_ONE;
-        ge_open_reg <= (age_reg >= open_m1_reg);
-      end
-
-      if (advance != 2'd0) ge_close_reg <= 1'b0;
-      else if (open) ge_close_reg <= (age_reg >= close_m1_reg);
-      else if (win_open_reg) ge_close_reg <= (age_reg >= close_m1_slot_reg);
-      else ge_close_reg <= 1'b0;
+      if (accept) age_reg <= AGE_ONE;
+      else if (advance != 2'd0) age_reg <= age_reg + one_minus_sp_reg;
+      else if (anchored_reg && !age_saturated) age_reg <= age_reg + AGE_ONE;
 
       if (open) close_m1_slot_reg <= close_m1_reg;
       if (!win_open_reg)
         one_minus_sp_reg <= AGE_ONE - $signed({{(AGE_W - CC_SPACING_W) {1'b0}}, spacing});
 
       ramp_w_reg <= ramp_w_next;
-      if (ramp_w_wrap) begin
-        hop_w_reg         <= hop_w_plus_one;
-        hop_w_nonzero_reg <= 1'b1;
-      end
+      if (ramp_w_wrap) hop_w_reg <= hop_w_plus_one;
+      hop_w_nonzero_reg <= hop_w_nonzero_next;
     end
   end
 
@@ -437,6 +453,27 @@ module brk_ingest_timeline #(
     end
   end
 
+  // Next stray run state
+  reg [3:0] run_length_next;
+  reg       last_tx_next;
+  reg       stray_low_next;
+  reg       stray_high_next;
+
+  always @(*) begin
+    run_length_next = run_length_reg;
+    last_tx_next    = last_tx_reg;
+    if (run_strobe) begin
+      run_length_next = reanchor ? 4'd0 : run_length_new;
+      last_tx_next    = adc_tx_index;
+      stray_low_next  = open_early;
+      stray_high_next = (close_m1_reg != AGE_ZERO);
+    end else begin
+      if (accept) run_length_next = 4'd0;
+      stray_low_next  = (stray_age_reg >= open_m1_reg);
+      stray_high_next = (stray_age_reg < close_m1_reg);
+    end
+  end
+
   // Stray strobe runs
   always @(posedge clk) begin
     if (!rst_n || timeline_reset) begin
@@ -445,17 +482,69 @@ module brk_ingest_timeline #(
       stray_age_reg  <= AGE_ZERO;
       stray_low_reg  <= 1'b0;
       stray_high_reg <= 1'b0;
-    end else if (run_strobe) begin
-      run_length_reg <= reanchor ? 4'd0 : run_length_new;
-      last_tx_reg    <= adc_tx_index;
-      stray_age_reg  <= AGE_ONE;
-      stray_low_reg  <= open_early;
-      stray_high_reg <= (close_m1_reg != AGE_ZERO);
     end else begin
-      if (accept) run_length_reg <= 4'd0;
-      if (!stray_saturated) stray_age_reg <= stray_age_reg + AGE_ONE;
-      stray_low_reg  <= (stray_age_reg >= open_m1_reg);
-      stray_high_reg <= (stray_age_reg < close_m1_reg);
+      run_length_reg <= run_length_next;
+      last_tx_reg    <= last_tx_next;
+      stray_low_reg  <= stray_low_next;
+      stray_high_reg <= stray_high_next;
+      if (run_strobe) stray_age_reg <= AGE_ONE;
+      else if (!stray_saturated) stray_age_reg <= stray_age_reg + AGE_ONE;
+    end
+  end
+
+  // Arm the loads of the next cycle from the next state, without the hold,
+  // one re-anchoring arm for each TX index of the strobe. The arms take this
+  // cycle's re-anchoring length, because the active set changes only after a
+  // load or while run is low, and no load follows either in the next cycle.
+  wire open_after = anchored_next & ~win_open_next & ge_open_next;
+  wire in_window_after = (win_open_next & ~ge_close_next) | open_after;
+  wire close_after = win_open_next & ge_close_next;
+  wire first_after = (ramp_w_next == {RAMP_W{1'b0}});
+  wire last_after = (ramp_w_next == LAST_RAMP);
+  wire last_m1_after = (ramp_w_next == LAST_RAMP_M1);
+  wire window_arm = open_after & first_after & hop_w_nonzero_next;
+
+  wire [3:0] length_extended = (run_length_next == RUN_MAX) ? RUN_MAX : run_length_next + 4'd1;
+  wire length_ok_extended = length_extended >= reanchor_length;
+  wire length_ok_single = 4'd1 >= reanchor_length;
+  wire extend_after = stray_low_next & stray_high_next & (run_length_next != 4'd0);
+
+  wire [1:0] load_arm;
+  wire [1:0] next_arm;
+
+  genvar tx;
+  generate
+    for (tx = 0; tx < 2; tx = tx + 1) begin : g_arm
+      localparam [0:0] TX = tx;
+      wire match_w = (NUM_TX == 2) ? (TX == ramp_w_next[0]) : ~TX;
+      wire match_next = (NUM_TX == 2) ? (TX != ramp_w_next[0]) : ~TX;
+      wire expected = (NUM_TX == 2) ? (TX != last_tx_next) : ~TX;
+      wire wrong = anchored_next & in_window_after & ~match_w;
+      wire in_run = anchored_next & ~in_window_after | wrong;
+      wire length_ok = (extend_after & expected) ? length_ok_extended : length_ok_single;
+      wire reanchor_after = in_run & length_ok;
+      wire resolves_w = close_after | wrong;
+
+      // Re-anchoring on W itself, or on W+1 or W+2 as the first slot of a hop
+      wire load_w = reanchor_after & ~resolves_w & ~win_open_next & first_after &
+          hop_w_nonzero_next;
+      wire load_next = reanchor_after & (resolves_w ?
+          (last_after | last_m1_after & ~match_next) : (~match_w & last_after));
+
+      assign load_arm[tx] = load_w | load_next;
+      assign next_arm[tx] = load_next & ~load_w;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || timeline_reset) begin
+      window_arm_reg <= 1'b0;
+      load_arm_reg   <= 2'b00;
+      next_arm_reg   <= 2'b00;
+    end else begin
+      window_arm_reg <= window_arm;
+      load_arm_reg   <= load_arm;
+      next_arm_reg   <= next_arm;
     end
   end
 
@@ -464,14 +553,24 @@ module brk_ingest_timeline #(
   wire [2:0] resolved_samples = {2'b00, resolved_sample[0]} + {2'b00, resolved_sample[1]} +
       {2'b00, resolved_sample[2]} + {2'b00, resolved_sample[3]};
 
+  wire [3:0] samples_left = samples_waiting - {3'b000, bf_sample_start};
+  wire [3:0] samples_waiting_next = samples_left + {1'b0, resolved_samples};
+
   always @(posedge clk) begin
     if (!rst_n || start) begin
       samples_waiting_reg <= 4'd0;
       samples_new_reg     <= 3'd0;
     end else begin
-      samples_waiting_reg <= samples_waiting - {3'b000, bf_sample_start};
+      samples_waiting_reg <= samples_left;
       samples_new_reg     <= resolved_samples;
     end
+  end
+
+  // Register the hold from the queue level and the sample count of the next
+  // cycle. A start clears the sample count.
+  always @(posedge clk) begin
+    if (!rst_n) hold_reg <= 1'b0;
+    else hold_reg <= congested_next | (~start & (samples_waiting_next >= SAMPLE_LIMIT));
   end
 
   // Slot records, errors and status
@@ -521,6 +620,8 @@ module brk_ingest_timeline #(
   assign rec_chirp       = rec_chirp_reg;
   assign rec_bank        = rec_bank_reg;
   assign rec_cause       = rec_cause_reg;
+  assign resolved_count  = {2'b00, resolved[0]} + {2'b00, resolved[1]} + {2'b00, resolved[2]} +
+      {2'b00, resolved[3]};
   assign hop_number      = hop_number_reg;
   assign anchored        = anchored_reg;
   assign timeline_err    = err_reg;

@@ -305,6 +305,7 @@ module brk_ingest_formal_sva #(
     input wire        run,
     input wire        run_start,
     input wire [ 3:0] rec_valid,
+    input wire [ 2:0] resolved_count,
     input wire        acq_active,
     input wire        acq_bank,
     input wire        acq_start,
@@ -394,6 +395,11 @@ module brk_ingest_formal_sva #(
       !run && acq_active |-> acq_abort && acq_abort_bank == acq_bank)
   else $error("acquisition of bank %0d not aborted at the stop", acq_bank);
 
+  f_resolved_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> rec_valid[0] + rec_valid[1] + rec_valid[2] + rec_valid[3] == $past(resolved_count))
+  else $error("slot records differ from the count announced a cycle before");
+
   f_resolve_running :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid != 4'b0000 |-> $past(run))
   else $error("slot resolved while the run was stopped");
@@ -408,6 +414,7 @@ bind brk_ingest brk_ingest_formal_sva #(
     .run           (run),
     .run_start     (run_start),
     .rec_valid     (rec_valid),
+    .resolved_count(resolved_count),
     .acq_active    (u_timeline.acq_active_reg),
     .acq_bank      (u_timeline.acq_bank_reg),
     .acq_start     (acq_start),

@@ -15,6 +15,7 @@ module ingest_formal #(
     input wire                                       rec_chirp,
     input wire                                       rec_bank,
     input wire [                               11:0] rec_cause,
+    input wire [                                2:0] resolved_count,
     input wire [                                3:0] alpha_now,
     input wire [                                7:0] bank_alpha,
     input wire [                                7:0] bank_clip,
@@ -44,8 +45,8 @@ module ingest_formal #(
   wire        rd_start;
   wire        rd_start_bank;
   wire [ 1:0] bank_busy;
-  wire        congested;
   wire        rd_active;
+  wire        congested_next;
   wire        rd_bank;
   wire        rd_release;
   wire        ram_rd_en;
@@ -70,6 +71,7 @@ module ingest_formal #(
       .rec_chirp     (rec_chirp),
       .rec_bank      (rec_bank),
       .rec_cause     (rec_cause),
+      .resolved_count(resolved_count),
       .alpha_now     (alpha_now),
       .bank_alpha    (bank_alpha),
       .bank_clip     (bank_clip),
@@ -91,7 +93,7 @@ module ingest_formal #(
       .rd_start      (rd_start),
       .rd_start_bank (rd_start_bank),
       .bank_busy     (bank_busy),
-      .congested     (congested),
+      .congested_next(congested_next),
       .pending       ()
   );
 
@@ -142,6 +144,16 @@ module ingest_formal #(
     end
   end
 
+  // The timeline announces the records of the next cycle, and the queue level
+  // of the next cycle is registered from them
+  reg [2:0] resolved_count_reg;
+  reg       congested_reg;
+
+  always @(posedge clk) begin
+    resolved_count_reg <= rst_n ? resolved_count : 3'd0;
+    congested_reg      <= rst_n & congested_next;
+  end
+
   // Drive the timeline side by its contract. Slots resolved in the last
   // running cycle reach the queue in the first stopped cycle.
   always @(*) begin
@@ -156,6 +168,7 @@ module ingest_formal #(
       if (!past_run_reg) assume (rec_valid == 4'b0000);
       assume ({1'b0, queued} + {3'd0, write_count} <= 6'd16);
       if (desc_done) assume (u_desc.held_reg != 4'd0);
+      assume ({2'b00, rec_valid[0]} + rec_valid[1] + rec_valid[2] + rec_valid[3] == resolved_count_reg);
     end
   end
 
@@ -219,6 +232,7 @@ module ingest_formal #(
   always @(posedge clk) begin
     if (!init_reg && rst_n) begin
       a_desc_issue : assert (desc_valid == sent_reg);
+      a_congested : assert (congested_reg == ({1'b0, queued} + {3'd0, write_count} >= 6'd8));
       if (start_reg) a_start_quiet : assert (queued == 5'd0 && write_count == 3'd0 && !issue);
       if (desc_valid) begin
         a_desc_hop : assert (desc_data[DESC_HOP_LSB+:32] == sent_hop_reg);

@@ -12,7 +12,7 @@ prove_timeline() {
   local side source
   rm -rf "$work"
   mkdir -p "$work"
-  echo "u_timeline.stray_high_reg" > "$work/unmatched.txt"
+  printf '%s\n' u_timeline.stray_high_reg u_timeline.stray_high_next > "$work/unmatched.txt"
   {
     for side in gold gate; do
       source="$ROOT/rtl"
