@@ -166,6 +166,15 @@ other kind is not excused.
        cycle that is not held that leaves the run at ``REANCHOR`` strobes or
        more, and stops the run's length at 15. The specification has not been
        changed to say so, and no test drives the case.
+   * - Re-anchoring load on the window slot itself
+     - Test gap
+     - A re-anchoring strobe that resolves the first slot of a hop as the
+       window slot W, before its window opens, loads that hop's set. No unit
+       or top-level test drives this case. With that load term removed from
+       ``cfg_load``, ``test-ingest_small``, ``test-ingest_large``,
+       ``test-top-small-reanchor``, ``test-top-large-tx-restart`` and the
+       stress strobe and timeline tests of both builds still pass. The
+       re-anchoring loads on W+1 and W+2 are driven.
    * - Minimum spacing at a sample interval above one
      - Weakness
      - T_CV, a term of the minimum spacing, takes the chirp's N-th sample set
