@@ -166,10 +166,13 @@ written again only after its pass has ended.
    * - ``prof_first``, ``prof_last``
      - Frame 0, bin 0, lane a; frame 1, bin B - 1, lane b
    * - ``busy``
-     - High from a chirp's first read-out point to its ``prof_last``
+     - High from the cycle after a chirp's last read-out point to its
+       ``prof_last``
 
 ``prof_last`` follows the read-out's last point (``in_last``) after exactly
-N + L + 2 cycles, where L is the core latency for N points.
+N + L + 2 cycles, where L is the core latency for N points. The read-out
+itself is left out of ``busy``, because the ``busy`` of ``brk_ingest`` is
+high in every cycle of ``rd_valid``. That keeps the input off the output.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +209,8 @@ compile to bind them.
        separation read never meets a write at one address, every read finds
        a word written in the bank's current fill, no fill starts before the
        previous pass of its bank ends, the profile stream is 2N words in
-       order at the fixed latency, and ``busy`` covers every point
+       order at the fixed latency, and ``busy`` is high in the cycle after each
+       ``in_last`` and with every profile word
 
 Tests
 -----

@@ -38,6 +38,11 @@ of ``brk_regs``, so a tuned value changes one line. The C header's
 Run control
 -----------
 
+``brk_regs`` takes the busy flags of the eight units as the vector
+``unit_busy`` (bit 0 ingest, then rfft, clutter, track, bf, stft, feat and
+event at bit 7) and forms ``pipeline_busy``, their OR, itself, so the top
+level holds no logic.
+
 The run starts in the first cycle with ``CTRL.ENABLE`` set, no run,
 ``pipeline_busy`` low and no write of 0 to ``CTRL.ENABLE`` completing. That
 cycle is the start cycle, in which ``run_start`` pulses and every unit starts.

@@ -24,7 +24,7 @@ module brk_regs #(
     output wire [             `BRK_CHIRP_CFG_W-1:0] chirp_cfg,
     output wire [    `BRK_HOP_CFG_W(NUM_SLOTS)-1:0] hop_cfg,
     input  wire                                     cfg_load,
-    input  wire                                     pipeline_busy,
+    input  wire [                              7:0] unit_busy,
     input  wire [                   `BRK_HOP_W-1:0] hop_number,
     input  wire                                     anchored,
     input  wire [                   `BRK_HOP_W-1:0] last_hop,
@@ -215,7 +215,11 @@ module brk_regs #(
   wire [    NUM_IRQ-1:0] irq_clear;
   wire [    NUM_ERR-1:0] err_clear;
   wire [           31:0] status_value;
+  wire                   pipeline_busy;
   wire                   unused_ok;
+
+  // Combine the busy flags, ingest at bit 0 and event at bit 7
+  assign pipeline_busy = |unit_busy;
 
   assign word = s_apb_paddr[11:2];
   assign setup = s_apb_psel & ~s_apb_penable;

@@ -306,6 +306,8 @@ module brk_rfft #(
     end
   end
 
-  assign busy = in_valid | (flight_reg != {FLIGHT_W{1'b0}});
+  // Leave in_valid out of busy, because the busy of brk_ingest is high in
+  // every cycle of rd_valid. That keeps the input off the busy output.
+  assign busy = flight_reg != {FLIGHT_W{1'b0}};
 
 endmodule

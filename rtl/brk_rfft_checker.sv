@@ -138,8 +138,12 @@ module brk_rfft_checker #(
   a_prof_strobes_valid :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) prof_first || prof_last |-> prof_valid);
 
+  // Busy from the cycle after a chirp's last point through its profile
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid || prof_valid |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) prof_valid |-> busy);
+
+  a_busy_chirp_in :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) in_valid && in_last |=> busy);
 
 endmodule
 

@@ -90,20 +90,9 @@ module brk_rsp #(
   wire [NUM_SLOTS*3-1:0] slot_event_state;
   wire [  NUM_SLOTS-1:0] slot_held;
   wire [    TABLE_W-1:0] track_table;
-  wire                   busy_ingest;
-  wire                   busy_rfft;
-  wire                   busy_clutter;
-  wire                   busy_track;
-  wire                   busy_bf;
+  wire [            7:0] unit_busy;
   wire                   bf_sample_start;
-  wire                   busy_stft;
-  wire                   busy_feat;
-  wire                   busy_event;
-  wire                   pipeline_busy;
   wire [    NUM_ERR-1:0] err_event;
-
-  assign pipeline_busy = busy_ingest | busy_rfft | busy_clutter | busy_track |
-                         busy_bf | busy_stft | busy_feat | busy_event;
 
   assign err_event = {spec_drop_event, evt_drop_event, late_event, ingest_err};
 
@@ -210,7 +199,7 @@ module brk_rsp #(
       .chirp_cfg       (chirp_cfg),
       .hop_cfg         (active_hop_cfg),
       .cfg_load        (cfg_load),
-      .pipeline_busy   (pipeline_busy),
+      .unit_busy       (unit_busy),
       .hop_number      (hop_number),
       .anchored        (anchored),
       .last_hop        (last_hop),
@@ -266,7 +255,7 @@ module brk_rsp #(
       .cv_hold         (cv_hold),
       .cv_hold_hop     (cv_hold_hop),
       .ingest_err      (ingest_err),
-      .busy            (busy_ingest)
+      .busy            (unit_busy[0])
   );
 
   brk_rfft #(
@@ -288,7 +277,7 @@ module brk_rsp #(
       .prof_frame(prof_frame),
       .prof_first(prof_first),
       .prof_last (prof_last),
-      .busy      (busy_rfft)
+      .busy      (unit_busy[1])
   );
 
   brk_clutter #(
@@ -322,7 +311,7 @@ module brk_rsp #(
       .hp_done_valid   (hp_done_valid),
       .hp_done_hop     (hp_done_hop),
       .hp_done_last_gap(hp_done_last_gap),
-      .busy            (busy_clutter)
+      .busy            (unit_busy[2])
   );
 
   brk_track #(
@@ -362,7 +351,7 @@ module brk_rsp #(
       .cv_hold_hop     (cv_hold_hop),
       .slot_held       (slot_held),
       .decisions_done  (decisions_done),
-      .busy            (busy_track)
+      .busy            (unit_busy[3])
   );
 
   brk_bf #(
@@ -399,7 +388,7 @@ module brk_rsp #(
       .hop_clip        (bf_hop_clip),
       .slot_info       (bf_slot_info),
       .sample_started  (bf_sample_start),
-      .busy            (busy_bf)
+      .busy            (unit_busy[4])
   );
 
   brk_stft #(
@@ -430,7 +419,7 @@ module brk_rsp #(
       .col_rd_addr   (col_rd_addr),
       .col_rd_data   (col_rd_data),
       .col_release   (col_release),
-      .busy          (busy_stft)
+      .busy          (unit_busy[5])
   );
 
   brk_feat #(
@@ -466,7 +455,7 @@ module brk_rsp #(
       .m_axis_spec_tdata (m_axis_spec_tdata),
       .m_axis_spec_tlast (m_axis_spec_tlast),
       .spec_drop         (spec_drop_event),
-      .busy              (busy_feat)
+      .busy              (unit_busy[6])
   );
 
   brk_event #(
@@ -498,7 +487,7 @@ module brk_rsp #(
       .candidate_event  (candidate_event),
       .late_event       (late_event),
       .evt_drop         (evt_drop_event),
-      .busy             (busy_event)
+      .busy             (unit_busy[7])
   );
 
 endmodule

@@ -31,6 +31,8 @@ module brk_rsp_checker #(
     input logic                                            trk_vectors_read,
     input logic                                            run,
     input logic                                            pipeline_busy,
+    input logic                                            readout_valid,
+    input logic                                            ingest_busy,
     input logic [                                     3:0] slot_resolved,
     input logic                                            chirp_done_valid,
     input logic [                         `BRK_DESC_W-1:0] chirp_done_desc,
@@ -315,6 +317,11 @@ module brk_rsp_checker #(
         hops_in_release
     );
 
+  // The range FFT leaves its input cycles to the busy of ingest
+  a_readout_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) readout_valid |-> ingest_busy)
+  else $error("read-out point with the ingest unit not busy");
+
   a_busy_no_rise :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !run && !run_start && !run_seen && !busy_seen |-> !pipeline_busy)
@@ -372,7 +379,9 @@ bind brk_rsp brk_rsp_checker #(
     .hop_end_hop     (hop_evt_hop),
     .trk_vectors_read(u_track.core_vectors_read),
     .run             (run),
-    .pipeline_busy   (pipeline_busy),
+    .pipeline_busy   (|unit_busy),
+    .readout_valid   (rd_valid),
+    .ingest_busy     (unit_busy[0]),
     .slot_resolved   (u_ingest.rec_valid),
     .chirp_done_valid(chirp_done_valid),
     .chirp_done_desc (chirp_done_desc),

@@ -15,7 +15,7 @@ module regs_formal #(
     input wire [             3:0] pstrb,
     input wire [             2:0] pprot,
     input wire                    cfg_load,
-    input wire                    pipeline_busy,
+    input wire [             7:0] unit_busy,
     input wire [            31:0] hop_number,
     input wire                    anchored,
     input wire [            31:0] last_hop,
@@ -63,7 +63,7 @@ module regs_formal #(
       .chirp_cfg       (chirp_cfg),
       .hop_cfg         (hop_cfg),
       .cfg_load        (cfg_load),
-      .pipeline_busy   (pipeline_busy),
+      .unit_busy       (unit_busy),
       .hop_number      (hop_number),
       .anchored        (anchored),
       .last_hop        (last_hop),
@@ -89,6 +89,7 @@ module regs_formal #(
     end
   endfunction
 
+  wire        pipeline_busy = |unit_busy;
   wire        setup = psel & ~penable;
   wire        access = psel & penable;
   wire        fresh;

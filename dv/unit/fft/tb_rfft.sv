@@ -197,9 +197,20 @@ module tb_rfft;
       $display("ERROR: chirp %0d profile broken after %0d words", out_chirp, out_word);
       errors++;
     end
-    if (rst_n && in_valid && !busy) begin
-      $display("ERROR: busy low with an input point");
-      errors++;
+  end
+
+  // Check busy against the chirps between their last point and prof_last
+  integer chirps_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chirps_open <= 0;
+    end else begin
+      if (busy !== (chirps_open != 0)) begin
+        $display("ERROR: busy %b with %0d chirps past their last point", busy, chirps_open);
+        errors++;
+      end
+      chirps_open <= chirps_open + (in_valid && in_last) - (prof_valid && prof_last);
     end
   end
 

@@ -341,7 +341,7 @@ module tb_regs #(
     write_reg(REG_SLOT_CFG0, 32'h0F03_0A01);
 
     $display("start held while busy, and cancelled");
-    force dut.pipeline_busy = 1'b1;
+    force dut.u_regs.pipeline_busy = 1'b1;
     write_reg(REG_CTRL, 1);
     step(5);
     read_reg(REG_STATUS, value);
@@ -350,7 +350,7 @@ module tb_regs #(
     write_reg(REG_CTRL, 0);
     read_reg(REG_STATUS, value);
     if (value[3] || value[0]) fail($sformatf("STATUS %h after the start was cancelled", value));
-    release dut.pipeline_busy;
+    release dut.u_regs.pipeline_busy;
     step(4);
     if (dut.run) fail("run started after a cancel");
 
@@ -358,7 +358,7 @@ module tb_regs #(
     // start with pipeline_busy until that write's access phase, because an
     // idle start takes effect before the next access phase.
     $display("shadow and active sets at the run start");
-    force dut.pipeline_busy = 1'b1;
+    force dut.u_regs.pipeline_busy = 1'b1;
     write_reg(REG_CTRL, 1);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -369,7 +369,7 @@ module tb_regs #(
     step();
     penable <= 1'b1;
     #0.1;
-    release dut.pipeline_busy;
+    release dut.u_regs.pipeline_busy;
     #0.1;
     if (!dut.run_start) fail("run_start not in the cycle expected by the test");
     step();
