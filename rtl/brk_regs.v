@@ -35,7 +35,6 @@ module brk_regs #(
     input  wire [                    NUM_SLOTS-1:0] alarm_slots,
     input  wire [      `BRK_TABLE_W(NUM_SLOTS)-1:0] track_table,
     input  wire [`BRK_SLOT_STATES_W(NUM_SLOTS)-1:0] slot_event_state,
-    input  wire [                    NUM_SLOTS-1:0] slot_held,
     output wire                                     irq
 );
 
@@ -263,8 +262,12 @@ module brk_regs #(
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
       wire [SLOT_CFG_W-1:0] cfg;
       wire [TT_W-1:0] entry;
+      wire [2:0] state;
+      wire held_state;
       assign cfg = shadow_hc_reg[HC_SLOT_LSB+SLOT_CFG_W*s+:SLOT_CFG_W];
       assign entry = track_table[TT_W*s+:TT_W];
+      assign state = slot_event_state[3*s+:3];
+      assign held_state = (state == EV_CANDIDATE) | (state == EV_STILL) | (state == EV_ALARM);
       assign slot_cfg_words[s] = {
         4'd0,
         cfg[SC_ANGLE_LSB+:4],
@@ -280,9 +283,9 @@ module brk_regs #(
         entry[TT_RANGE_LSB+:8],
         entry[TT_GEN_LSB+:8],
         1'b0,
-        slot_event_state[3*s+:3],
+        state,
         1'b0,
-        slot_held[s],
+        held_state,
         entry[TT_MANUAL],
         entry[TT_LIVE]
       };

@@ -210,7 +210,6 @@ module brk_rsp #(
       .alarm_slots     (alarm_slots),
       .track_table     (track_table),
       .slot_event_state(slot_event_state),
-      .slot_held       (slot_held),
       .irq             (irq)
   );
 

@@ -25,8 +25,7 @@ module regs_formal #(
     input wire                    candidate_event,
     input wire [   NUM_SLOTS-1:0] alarm_slots,
     input wire [26*NUM_SLOTS-1:0] track_table,
-    input wire [ 3*NUM_SLOTS-1:0] slot_event_state,
-    input wire [   NUM_SLOTS-1:0] slot_held
+    input wire [ 3*NUM_SLOTS-1:0] slot_event_state
 );
 
   `include "brk_defs.vh"
@@ -74,7 +73,6 @@ module regs_formal #(
       .alarm_slots     (alarm_slots),
       .track_table     (track_table),
       .slot_event_state(slot_event_state),
-      .slot_held       (slot_held),
       .irq             (irq)
   );
 
