@@ -131,7 +131,7 @@ Properties
        a hardware set wins over a W1C clear in the same cycle, and
        ``ERR_COUNT[0]`` restarts at 1 when an error meets its clear. The run
        starts in every cycle with ``CTRL.ENABLE`` set, the run stopped,
-       ``pipeline_busy`` low and no write of 0 to ``CTRL.ENABLE``, and in no
+       every bit of ``unit_busy`` low and no write of 0 to ``CTRL.ENABLE``, and in no
        other cycle, and the active sets equal the shadow sets there. The
        active sets change only in a load cycle, where they take the shadow
        sets as they stood before that cycle's write, or while a start is
@@ -216,8 +216,10 @@ it.
    * - Proof
      - Assumed
    * - ``regs``
-     - An access phase follows a setup phase with the same address and
-       direction, or is held through a reset with them.
+     - An access phase follows a setup phase with the same address,
+       direction, data and strobes, or is held through a reset with them. The
+       checker of ``brk_regs`` asserts this in simulation
+       (``a_transfer_held``).
    * - ``stream``
      - A column arrives as the feature pass sends it: the open with bin 0, then
        127 more bins, with any gaps. The RAM returns the word last written at

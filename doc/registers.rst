@@ -50,13 +50,19 @@ cycle is the start cycle, in which ``run_start`` pulses and every unit starts.
 phase in cycle w therefore starts an idle block in w + 1, and a start that
 waits for ``BUSY`` starts in the cycle in which ``pipeline_busy`` falls.
 Nothing predicts that fall, so ``run_start`` is formed from ``pipeline_busy``
-and the APB write of the same cycle rather than from a register. To keep the
-address compare off that path, the selection of ``CTRL`` for a write is
-registered in the setup phase, which relies on APB holding the address and
-direction into the access phase. A write of 0 to ``CTRL.ENABLE`` whose access
-phase is the start cycle gates ``run_start`` off, so the start is cancelled
-and nothing in the block starts. Writing 0 clears ``run`` in the cycle after
-the access phase.
+and the APB write of the same cycle rather than from a register. A write of 0
+to ``CTRL.ENABLE`` whose access phase is the start cycle gates ``run_start``
+off, so the start is cancelled and nothing in the block starts. Writing 0
+clears ``run`` in the cycle after the access phase.
+
+To keep that path short, a write of 1 and a write of 0 to ``CTRL.ENABLE``
+(address, direction, ``s_apb_pstrb[0]`` and ``s_apb_pwdata[0]``) are decoded
+in the setup phase and registered. ``run_start`` is then one AND-OR of
+``CTRL.ENABLE``, ``run``, the registered write of 0, ``s_apb_psel``,
+``s_apb_penable`` and the OR of ``unit_busy``. This relies on the APB4 rule
+that the requester holds the address, direction, data and strobes from the
+setup phase through the access phase. The checker of ``brk_regs`` asserts that
+rule (``a_transfer_held``), and the proof assumes it.
 
 A ``STATUS`` read returns BUSY as ``pipeline_busy`` stood in its setup cycle.
 RUNNING and START_PENDING are added to the registered read data in the access
@@ -65,6 +71,9 @@ these two bits of ``s_apb_prdata`` come from logic rather than a register. A
 read whose access phase is the start cycle therefore returns RUNNING, and no
 read returns START_PENDING without BUSY. The next read, with its setup phase in
 the cycle after the start cycle, already sees the rebuilt track table.
+``CTRL.ENABLE`` is sampled with the STATUS decode in the setup phase. No write
+completes in a setup phase, so that copy equals ``CTRL.ENABLE`` in the access
+phase, and only ``run`` and ``pipeline_busy`` are read there.
 
 Shadow and active sets
 ----------------------

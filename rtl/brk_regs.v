@@ -181,7 +181,9 @@ module brk_regs #(
   reg                    enable_reg;
   reg                    run_reg;
   reg                    status_read_reg;
-  reg                    ctrl_write_reg;
+  reg                    status_enable_reg;
+  reg                    enable_set_reg;
+  reg                    enable_clear_reg;
   reg  [CHIRP_CFG_W-1:0] shadow_cc_reg;
   reg  [  HOP_CFG_W-1:0] shadow_hc_reg;
   reg  [CHIRP_CFG_W-1:0] shadow_cc_next;
@@ -203,7 +205,8 @@ module brk_regs #(
   reg                    mapped;
   wire [           31:0] wdata;
   wire [    NUM_ERR-1:0] strb_mask;
-  wire                   ctrl_write;
+  wire                   status_setup;
+  wire                   ctrl_setup;
   wire                   stop;
   wire                   start;
   wire                   running;
@@ -233,7 +236,7 @@ module brk_regs #(
   // registers already give read data 0 and block the CTRL write.
   assign held = ~setup_seen_reg;
   assign s_apb_pready = rst_n;
-  assign s_apb_prdata = status_read_reg ? rdata_reg | {28'd0, start_pending, 2'b00, running} : rdata_reg;
+  assign s_apb_prdata = rdata_reg | {28'd0, start_pending, 2'b00, running};
   assign s_apb_pslverr = (slverr_reg | held) & access & rst_n;
 
   // Per-slot words
@@ -388,31 +391,40 @@ module brk_regs #(
       rdata_reg       <= 32'd0;
       slverr_reg      <= 1'b0;
       setup_seen_reg  <= 1'b0;
-      status_read_reg <= 1'b0;
-      ctrl_write_reg  <= 1'b0;
+      status_read_reg   <= 1'b0;
+      status_enable_reg <= 1'b0;
+      enable_set_reg    <= 1'b0;
+      enable_clear_reg  <= 1'b0;
     end else begin
-      rdata_reg       <= setup & ~s_apb_pwrite ? read_value : 32'd0;
-      slverr_reg      <= setup & ~mapped;
-      setup_seen_reg  <= setup;
-      status_read_reg <= setup & ~s_apb_pwrite & (word == W_STATUS);
-      ctrl_write_reg  <= setup & s_apb_pwrite & (word == W_CTRL);
+      rdata_reg         <= setup & ~s_apb_pwrite ? read_value : 32'd0;
+      slverr_reg        <= setup & ~mapped;
+      setup_seen_reg    <= setup;
+      status_read_reg   <= status_setup;
+      status_enable_reg <= status_setup & enable_reg;
+      enable_set_reg    <= ctrl_setup & s_apb_pwdata[0];
+      enable_clear_reg  <= ctrl_setup & ~s_apb_pwdata[0];
     end
   end
 
+  // Decode the STATUS read and the ENABLE write in the setup phase
+  assign status_setup = setup & ~s_apb_pwrite & (word == W_STATUS);
+  assign ctrl_setup = setup & s_apb_pwrite & (word == W_CTRL) & s_apb_pstrb[0];
+
   // Run control. The run starts in the first cycle with the request present
   // and pipeline_busy low, so the start cannot be registered ahead of it. A
-  // write of 0 to ENABLE in that cycle cancels the start. The CTRL decode is
-  // registered in the setup phase, where APB already holds the address and
-  // direction of the access, to keep it off the run_start path.
-  assign ctrl_write = ctrl_write_reg & s_apb_psel & s_apb_penable;
-  assign stop = ctrl_write & s_apb_pstrb[0] & ~s_apb_pwdata[0];
+  // write of 0 to ENABLE in that cycle cancels the start. The ENABLE write
+  // is decoded in the setup phase, where APB already holds the address,
+  // direction, data and strobes of the access, so the access phase adds
+  // only psel and penable to the run_start path.
+  assign stop = enable_clear_reg & access;
   assign start = enable_reg & ~run_reg & ~pipeline_busy & ~stop;
-  assign enable_next = (ctrl_write & s_apb_pstrb[0]) ? s_apb_pwdata[0] : enable_reg;
+  assign enable_next = (enable_reg | enable_set_reg & access) & ~stop;
 
-  // Run state of a STATUS access phase. That access is a read, so it cannot
-  // cancel the start, and leaving the write out keeps pwdata off prdata.
-  assign running = run_reg | enable_reg & ~pipeline_busy;
-  assign start_pending = enable_reg & ~running;
+  // Run state of a STATUS access phase. No write completes in a setup
+  // phase, so ENABLE there equals ENABLE in the access phase that follows.
+  // That access is a read, so it cannot cancel the start.
+  assign running = status_read_reg & run_reg | status_enable_reg & ~pipeline_busy;
+  assign start_pending = status_enable_reg & ~run_reg & pipeline_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin

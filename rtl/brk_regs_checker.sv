@@ -13,6 +13,8 @@ module brk_regs_checker #(
     input wire                                 s_apb_psel,
     input wire                                 s_apb_penable,
     input wire                                 s_apb_pwrite,
+    input wire [                         31:0] s_apb_pwdata,
+    input wire [                          3:0] s_apb_pstrb,
     input wire [                         31:0] s_apb_prdata,
     input wire                                 s_apb_pready,
     input wire                                 s_apb_pslverr,
@@ -47,6 +49,14 @@ module brk_regs_checker #(
   a_pready :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_psel && s_apb_penable |-> s_apb_pready)
   else $error("wait state inserted");
+
+  // The CTRL write is decoded from the setup phase, so the requester must
+  // hold the transfer into the access phase as APB requires
+  a_transfer_held :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      s_apb_psel && !s_apb_penable ##1 s_apb_psel && s_apb_penable |-> $stable(s_apb_paddr) &&
+          $stable(s_apb_pwrite) && $stable(s_apb_pwdata) && $stable(s_apb_pstrb))
+  else $error("APB transfer changed between its setup and access phases");
 
   a_pslverr_phase :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
@@ -161,6 +171,8 @@ bind brk_regs brk_regs_checker #(
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_pstrb  (s_apb_pstrb),
     .s_apb_prdata (s_apb_prdata),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),

@@ -113,6 +113,8 @@ module regs_formal #(
   reg  [          3:0] past_irq_enable_reg;
   reg  [         11:0] past_addr_reg;
   reg                  past_pwrite_reg;
+  reg  [         31:0] past_pwdata_reg;
+  reg  [          3:0] past_pstrb_reg;
   reg                  past_load_reg;
   reg                  past_track_reg;
   reg  [         43:0] past_chirp_reg;
@@ -138,6 +140,8 @@ module regs_formal #(
     past_irq_enable_reg <= u_regs.irq_enable_reg;
     past_addr_reg       <= paddr;
     past_pwrite_reg     <= pwrite;
+    past_pwdata_reg     <= pwdata;
+    past_pstrb_reg      <= pstrb;
     past_load_reg       <= cfg_load;
     past_track_reg      <= u_regs.track_shadow;
     past_chirp_reg      <= chirp_cfg;
@@ -156,13 +160,15 @@ module regs_formal #(
   end
 
   // Drive APB as a requester does: an access phase follows its setup phase,
-  // or is held through a reset with the same address and direction
+  // or is held through a reset, with the same address, direction, data and
+  // strobes
   assign fresh = past_setup_reg;
   assign held  = access & ~past_setup_reg;
 
   always @(*) begin
     if (!init_reg && access) begin
-      assume ((past_setup_reg || past_reset_sel_reg) && paddr == past_addr_reg && pwrite == past_pwrite_reg);
+      assume ((past_setup_reg || past_reset_sel_reg) && paddr == past_addr_reg && pwrite == past_pwrite_reg &&
+              pwdata == past_pwdata_reg && pstrb == past_pstrb_reg);
     end
   end
 
