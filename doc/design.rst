@@ -81,9 +81,14 @@ Hand-offs
        run the release follows the tracker's channel-vector reads.
    * - ``cv_hold``, ``cv_hold_hop``
      - track, ingest
-     - The tracker may still read the channel vectors of the hop named by
-       ``cv_hold_hop`` (hop number modulo 8). Ingest admits no chirp of
-       another hop while ``cv_hold`` is set.
+     - The tracker's hold registers: it may still read the channel vectors
+       of the hop named by ``cv_hold_hop`` (hop number modulo 8). Ingest adds
+       the hop-end cycle itself. The hold in force is ``cv_hold`` or a
+       hop-end event of a complete hop with tracking enabled
+       (``hop_end_valid & hop_end_complete & hop_end_cfg[HC_TRACK_EN]``), and
+       its hop is that of ingest's own hop-end register in that cycle and
+       ``cv_hold_hop`` otherwise. Ingest admits no chirp of another hop while
+       the hold is in force.
    * - ``hp_bank_busy``
      - track, ingest
      - Bank b still holds a hop the tracker has not read. Ingest admits no
@@ -138,6 +143,42 @@ Hand-offs
    * - ``decisions_done``, ``slot_held``
      - event, track
      - Every slot's decision of the hop is made, and the held flags after it.
+       ``slot_held`` is the decode of the state registers alone (CANDIDATE,
+       STILL_CHECK or ALARM). The tracker applies the renewal mask itself: a
+       slot is held while ``slot_held`` is set, its entry is live and the
+       lowest generation bit of the entry equals that bit one cycle earlier,
+       which the tracker keeps in a register per slot, reset by ``rst_n`` and
+       loaded every cycle.
+   * - ``slot_state``, ``alarm_slots``
+     - event, regs
+     - The state and alarm flag of every slot with the renewal mask, so a
+       slot that the table renews or leaves not live reads MONITOR from the
+       cycle after the swap. The register file decodes the HELD bit of
+       ``SLOT_STATE`` from this state.
+   * - ``busy`` of every unit (``unit_busy``)
+     - every unit, regs
+     - One flag per unit, bit 0 ingest, then rfft, clutter, track, bf, stft,
+       feat and event at bit 7. The register file ORs them into
+       ``pipeline_busy``, and the top level holds no logic. The busy of
+       ingest is high in every cycle of ``rd_valid``, so the range transform
+       counts only chirps past their last point. In the cycle of a hop-end
+       event of a complete hop with tracking enabled, the busy of ingest
+       covers the tracker, whose own busy follows from its phase register in
+       the next cycle.
+   * - ``run_start``
+     - regs, ingest, clutter, track, bf, feat, event
+     - The start cycle, combinational in the register file. A start comes
+       only while ``pipeline_busy`` is low and ``run`` was low. In a unit,
+       only the registers whose new value must be visible in the cycle after
+       the start load from ``run_start`` directly. These are the state that
+       APB can read (the track table, the slot states, counts, alarm and held
+       state of ``brk_event``) and the state of ``brk_ingest`` that its
+       strobes need in that cycle. Every other register that the start clears
+       or loads does so one cycle later, from a registered copy of
+       ``run_start`` in its unit (reset by ``rst_n``). A unit that takes an
+       input in the cycle after the start, such as the run-start pulse of
+       ``hop_evt_*`` or the track table rebuilt in the start cycle, must not
+       have that input's work undone by its delayed clear.
 
 The widths of these buses are named in ``rtl/brk_widths.vh`` as ``BRK_*``
 macros, because a port list comes before the includes of its module body.
@@ -146,3 +187,14 @@ localparams of ``brk_defs.vh`` and ``brk_params.vh`` take their values from
 it, so each width is written once. ``brk_rsp`` stops elaboration with the
 module name ``brk_rsp_hand_off_width_does_not_match_its_fields`` if a
 record width no longer ends at its last field.
+
+Timing between units
+--------------------
+
+The units are laid out apart and timed together, and each sink layout spends
+most of a cycle after its inputs. A path between registers of two units
+therefore crosses a unit boundary through logic at most once. No unit, and no
+piece of a unit that is laid out on its own, has a combinational path from an
+input to an output on such a path. The exception is ``run_start``, which is
+combinational in the register file, and which its sinks use only as the table
+above allows.

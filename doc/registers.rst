@@ -21,9 +21,9 @@ unmapped address, or of a transfer whose setup phase the block did not see.
 A flag register records that the cycle before was a setup phase outside
 reset. An access phase without it, which can only be one held through a
 reset, raises ``s_apb_pslverr`` and masks the write enable of every register.
-The setup-phase registers (read data, unmapped decode and the ``CTRL`` select)
-are cleared by the reset, so the read data is already 0 and the ``CTRL``
-select already blocks a start. The flag gates neither ``run_start`` nor the
+The setup-phase registers (read data, unmapped decode and the decoded
+``CTRL.ENABLE`` writes) are cleared by the reset, so the read data is already
+0 and a held write to ``CTRL`` neither starts nor stops the run. The flag gates neither ``run_start`` nor the
 read data, so it adds nothing to the run-start path. After a reset with an
 access outstanding, software sees the error and must repeat the access.
 
@@ -74,6 +74,11 @@ the cycle after the start cycle, already sees the rebuilt track table.
 ``CTRL.ENABLE`` is sampled with the STATUS decode in the setup phase. No write
 completes in a setup phase, so that copy equals ``CTRL.ENABLE`` in the access
 phase, and only ``run`` and ``pipeline_busy`` are read there.
+
+The HELD bit of ``SLOT_STATE`` is decoded from the slot's state in
+``slot_event_state`` (CANDIDATE, STILL_CHECK or ALARM). That state carries the
+renewal mask of ``brk_event``, so a slot renewed by a swap reads MONITOR with
+HELD 0 from the cycle after the swap.
 
 Shadow and active sets
 ----------------------
