@@ -32,8 +32,9 @@ ifeq ($(PNR_DESIGN),brk_rfft_rest)
 export CORE_UTILIZATION = 20
 endif
 ifeq ($(PNR_DESIGN),brk_stft_rest)
-# Leave room for the column and delay register files in columns
-export CORE_UTILIZATION = 30
+# Leave room for the column and delay register files in columns. At 30 % the
+# router left 66 faults on M4 at the pin edge of the fifth register file.
+export CORE_UTILIZATION = 25
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
