@@ -102,7 +102,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``253d89d``, whose RTL is that of this release. All 139
+clone of commit ``ce6e285``, whose RTL is that of this release. All 145
 coverage runs passed, and the report passed: both builds and their merge meet
 the goal, and every cover point of the test plan and every cover property
 was hit.
@@ -114,14 +114,14 @@ was hit.
      - Lines
      - Branches
    * - Small
-     - 2493 of 2496 (99.9%)
-     - 2123 of 2137 (99.3%)
+     - 2501 of 2504 (99.9%)
+     - 2148 of 2166 (99.2%)
    * - Large
-     - 2883 of 2935 (98.2%)
-     - 2549 of 2604 (97.9%)
+     - 2891 of 2943 (98.2%)
+     - 2578 of 2636 (97.8%)
    * - Both builds merged
-     - 3160 of 3212 (98.4%)
-     - 2829 of 2884 (98.1%)
+     - 3168 of 3220 (98.4%)
+     - 2861 of 2916 (98.1%)
 
 Every file is at 100% except these:
 
@@ -138,8 +138,8 @@ Every file is at 100% except these:
      - The TX1 correction of most of the 128 centroid values. The runs
        return only the centroids of their own scenes.
    * - ``brk_regs.v``
-     - 97.8%, 93.1%
-     - 97.8%, 93.1%
+     - 97.8%, 92.8%
+     - 97.8%, 92.8%
      - Reads of ``BUILD``, ``VERSION`` and ``HOP`` and a few byte-strobe
        arms. The register tests of ``dv/unit/regs`` do not run in Verilator,
        and the top-level testbench reads only some registers.
@@ -154,9 +154,12 @@ Every file is at 100% except these:
      - The TX1 arm of the channel-vector group select, which the small
        build's single TX never takes
    * - ``brk_ingest_timeline.v``
-     - 100%, 98.0%
-     - 100%, 100%
-     - A re-anchoring run that reaches its saturated length of 15 strobes
+     - 100%, 92.2%
+     - 100%, 96.9%
+     - A re-anchoring run that reaches its saturated length of 15 strobes,
+       both in the timeline and in the load arms formed a cycle ahead, and in
+       the small build the NUM_TX arms of the load arms, which have no
+       exclusion yet
 
 The bound checkers hit their cover properties: a stalled record
 (``c_evt_stall``), a stalled column (``c_spec_stall``), a rising ``irq``

@@ -192,9 +192,20 @@ Timing between units
 --------------------
 
 The units are laid out apart and timed together, and each sink layout spends
-most of a cycle after its inputs. A path between registers of two units
-therefore crosses a unit boundary through logic at most once. No unit, and no
-piece of a unit that is laid out on its own, has a combinational path from an
-input to an output on such a path. The exception is ``run_start``, which is
-combinational in the register file, and which its sinks use only as the table
-above allows.
+most of a cycle after its inputs. A path between registers of two units should
+therefore cross a unit boundary through logic at most once, so the busy flags,
+the channel-vector hold and the held flags leave their units from registers,
+and each unit loads from ``run_start`` only the state that must change in the
+start cycle. Four combinational paths from a unit input to a unit output
+remain:
+
+* ``run_start`` and the status read in ``brk_regs``, from the busy flags and
+  the APB access phase, which the specification ties to the start cycle,
+* ``cfg_load`` in ``brk_ingest``, from the strobe ports and registers,
+* ``sample_started`` in ``brk_bf``, one AND-OR with ``swap_ack``,
+* ``slot_state`` and ``alarm_slots`` in ``brk_event``, through the renewal
+  test on the track table, which ``brk_regs`` registers for reads.
+
+The piece of ``brk_track`` that holds its control also passes its inputs to
+its detector and angle pieces and their read ports back out, through buffers
+alone.

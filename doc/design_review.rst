@@ -935,3 +935,28 @@ not part of ``make test``, and the rows below name the runs that cover them.
        pnr-report``, which fails on the joined slack as listed. Joined WC
        setup slack -850.2 ps (small) and -1,172.6 ps (large), -322.4 ps and
        -538.3 ps with pins alone.
+   * - L-3
+     - Joined timing at the slow corner, both builds. Most failing paths
+       crossed a unit or piece boundary through logic on both sides: the
+       busy look-ahead of ``brk_track`` on the hop-end event, the OR of the
+       busy flags in ``brk_rsp``, the start decode of ``brk_regs`` and the
+       start loads of every unit (-1,172.6 ps large, -850.2 ps small), the
+       detector start formed in the ``brk_track`` rest, the channel-vector
+       hold look-ahead, the renewal mask of the held flags, the re-anchoring
+       load from the strobe ports, and weak output drivers, because the unit
+       layouts saw no load on their outputs.
+     - Serious
+     - The busy flags, the hold and the held flags leave their units from
+       registers, with the event-cycle terms formed in ``brk_ingest`` and
+       ``brk_track``. ``brk_regs`` forms the busy OR and decodes the CTRL
+       write in the setup phase. Every unit loads only its APB-visible state
+       from ``run_start`` and clears the rest one cycle later.
+       ``brk_track_cfar`` forms its own start, the angle read address is a
+       register, ``cfg_load`` comes from registers and the strobe ports, and
+       the constraints load every output with the 200 um wire. No port moves
+       a cycle.
+     - ``.ci/run`` on commit ``ce6e285`` with the start cases of
+       ``dv/tb/start.mk``; layouts of every unit, ``make pnr-join`` and ``make
+       pnr-report`` (``doc/layout.rst``, Results): WC setup -251.0 ps
+       (small) and -398.7 ps (large), still listed as missed
+       (``doc/known_issues.rst``).

@@ -88,7 +88,7 @@ fails unless the summary line reports every output known.
 Results
 -------
 
-Both runs were made on commit ``0161b08``, on the netlists that ``make
+Both runs were made on commit ``ce6e285``, on the netlists that ``make
 synth`` wrote at that commit (``doc/timing.rst``). The small netlist holds 4
 ``fakeram7_256x34``, 6 ``fakeram_256x64``, 14 ``fakeregfile_128x64`` and 1
 ``fakeregfile_64x64`` macros, and the large one 16, 14, 32 and 1. Run times
@@ -105,18 +105,18 @@ with its load.
      - Simulation time
      - Measured by
    * - ``small_reset``
-     - 202,796 and 51,247
+     - 206,712 and 51,267
      - 2 records, 1 column, status, decision latency of 1 hop (2,432
        cycles)
      - PASS
-     - 136 s
+     - 149 s
      - ``make gls-small``
    * - ``large_pair_gap``
-     - 245,394 and 60,283
+     - 250,446 and 60,320
      - 24 records, 6 columns, status, decision latency of 3 hops (5,120
        cycles)
      - PASS
-     - 316 s
+     - 286 s
      - ``make gls-large``
 
 In both runs the seven control outputs were known from the first reset edge

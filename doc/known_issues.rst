@@ -278,25 +278,22 @@ other kind is not excused.
      - Every unit layout meets timing against its port budgets, but the routed
        units timed together (``make pnr-join BUILD=small`` and
        ``BUILD=large``, ``doc/layout.rst``, Joined timing) miss setup at the
-       slow corner: -850.2 ps in the small build and -1,172.6 ps in the large
-       one (-322.4 ps and -538.3 ps with no wire between units). Hold at both
-       corners and setup at the fast corner are met. The worst path runs from
-       a hop-event register of ``brk_ingest`` through ``busy`` of
-       ``brk_track``, ``pipeline_busy``, the start decode of ``brk_regs`` and
-       ``run_start`` into a start load of another unit in the same cycle (the
-       parameter FIFO of ``brk_clutter`` in the small build, the slot
-       information of ``brk_bf`` in the large one). It passes through four
-       layouts, with 37 and 33 hold buffers on it. On the layouts of commit
-       ``4d8b10d`` other crossing paths failed as well, from the hop event
-       into the pieces of ``brk_track`` and from ``pipeline_busy`` to the
-       status bits of ``s_apb_prdata``. Registering the hop events at the
-       output of ``brk_ingest`` took the paths through the hop event off
-       ``run_start`` but did not close it. Closing it needs the RTL to take
-       the start, the busy flags and the active-set load off the cross-unit
-       paths of one cycle (a registered start, busy flags straight from
-       registers and a load request from a register), which moves the start by
-       a cycle at the ports, or a layout of the top with budgets that add up
-       across each boundary.
+       slow corner: -251.0 ps in the small build and -398.7 ps in the large
+       one (-62.9 ps and -215.4 ps with no wire between units), so ``make
+       pnr-report`` and with it ``make pnr`` fail. Hold at both corners and
+       setup at the fast corner are met. The worst path in both builds runs
+       from the hop-power read of ``brk_clutter`` through its bank mux and the
+       rest of ``brk_track`` into the threshold compare of
+       ``brk_track_cfar``. The large build also misses on ``busy`` of
+       ``brk_clutter`` through ``run_start`` into the table of ``brk_track``
+       (-316.8 ps) and the slot states of ``brk_event`` (-92.7 ps), on
+       ``rst_n`` into ``brk_track_angle`` (-188.7 ps) and on
+       ``brk_track_cfar`` into the hop-power hold of ``brk_clutter``
+       (-10.0 ps). Closing it needs the hop-power read register moved from
+       ``brk_clutter`` into ``brk_track_cfar`` at the same latency, the busy
+       flag of ``brk_clutter`` held in one register, and a reset tree of the
+       top, or a layout of ``brk_track`` whose pieces need no buffers on the
+       nets they pass between each other.
    * - Wires between the unit layouts
      - Weakness
      - Each build is laid out unit by unit and the top is not laid out.
@@ -314,14 +311,14 @@ other kind is not excused.
        ``XNOR2x2``, and the timer passes that arc by with a warning in every
        layout and in ``make pnr-join``. Setup and hold at the BC corner are
        therefore not timed through the A pin of those cells (362 of them in
-       the small build's ``brk_ingest`` layout). The WC corner times them.
+       the small build's ``brk_ingest`` layout of commit ``0161b08``). The WC corner times them.
    * - Parasitics of ``brk_regs`` in the joined timing
      - Weakness
      - When ``make pnr-join`` reads the extracted parasitics of the
-       ``brk_regs`` layout, 643 loads on 522 nets in the small build and
-       1,207 loads on 810 nets in the large one are not joined to their
-       drivers by resistors. Two nets in the small build and one in the large
-       one have no parasitics. Those nets are timed without their wire resistance.
+       ``brk_regs`` layout, 646 loads on 527 nets in the small build and
+       1,198 loads on 809 nets in the large one are not joined to their
+       drivers by resistors. Those nets are timed without their wire
+       resistance.
    * - Time of ``.ci/run`` on two cores
      - Weakness
      - A complete ``.ci/run`` took 21.9 minutes on 8 cores, within the half

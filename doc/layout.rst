@@ -111,12 +111,12 @@ The settings are those of the ASAP7 platform with these changes:
      - The macros in the unit's netlist
      - Only the SRAM macros that the RAM wrappers picked are read
    * - ``CORE_UTILIZATION``
-     - 45 %, 30 % for ``brk_clutter`` and ``brk_stft_rest`` and 20 % for
-       ``brk_rfft_rest``
+     - 45 %, 30 % for ``brk_clutter``, 25 % for ``brk_stft_rest`` and 20 %
+       for ``brk_rfft_rest``
      - These three hold many macros beside little logic, and the macro
-       columns need the room. At 45 % the router left 71 violations on M4 at
-       the pin edge of the fifth register file of the small
-       ``brk_stft_rest``.
+       columns need the room. The router left violations on M4 at the pin
+       edge of the fifth register file of ``brk_stft_rest``, 71 in the small
+       build at 45 % and 66 in the large build at 30 %.
    * - ``MACRO_PLACE_HALO``
      - 2 um
      -
@@ -163,7 +163,9 @@ more pins that have no wire.
 
 The constraints have no timing exception. Every port but ``clk`` has an input
 or output delay of 400 ps for setup and 20 ps for hold against the 1,666 ps
-clock, with 40 ps of clock uncertainty.
+clock, with 40 ps of clock uncertainty. Every output also carries 34.7 fF for
+setup, the wire that the joined timing puts on each net between layouts, so
+each layout sizes the driver of every output for that wire.
 
 
 Equivalence
@@ -192,17 +194,19 @@ Joined timing
 
 Each layout is timed against the port budgets of the constraints, so a path
 that crosses a unit boundary through logic on both sides is only covered by
-those budgets. ``run_start`` is such a path. The APB select and enable and
-``pipeline_busy``, the OR of the units' busy flags in ``brk_rsp``, reach it
-through the start decode of ``brk_regs``, and every unit loads its start state
-from it in the same cycle. Each unit on such a path may spend 1,226 ps of
-the 1,626 ps, because its budget counts only 400 ps for the other side, so
-every unit can meet timing while the joined block fails.
+those budgets. Each unit on such a path may spend 1,226 ps of the 1,626 ps,
+because its budget counts only 400 ps for the other side, so every unit can
+meet timing while the joined block fails. The RTL therefore keeps logic on at
+most one side of most boundaries (``doc/design.rst``, Timing between units).
+``run_start`` is the main exception: the busy flags of the units and the APB
+select and enable reach it through one AND-OR of ``brk_regs``, and
+``brk_track`` and ``brk_event`` load their APB-visible state from it in the
+same cycle.
 
 ``make pnr-join BUILD=small`` times every path of the block on the routed
 units. It synthesizes ``brk_rsp`` with the nine units kept as instances and
 keeps only the top module of that netlist, which holds the glue of the top
-(the OR of ``pipeline_busy``). ``pnr/join_units.py`` puts the routed netlist
+(none at present). ``pnr/join_units.py`` puts the routed netlist
 of each unit under it, joining a unit that was laid out in pieces as for the
 equivalence check, and places the extracted parasitics of every layout at its
 instance. ``pnr/join_timing.tcl`` then links the block at the slow and the
@@ -260,16 +264,17 @@ The layout figures cover these paths:
 Results
 -------
 
-The layouts below were made by one run of ``make pnr BUILDS="small large"
-PNR_JOBS=3 PNR_CORES=2`` on commit ``0161b08``, on a shared eight-core
-machine. It took 55 minutes, counting the synthesis of each unit, its
-layout, its equivalence check and the joined timing of both builds. Slack is
-in ps. DRC is the router's count of violations left. Every layout routes
-every net with no violation, meets setup and hold at both corners against its
-port budgets, and is proved equal to its RTL. Most of the cells that layout
-adds are hold buffers. The run ends in a failure of ``make pnr-report``,
-because the joined timing misses setup at the slow corner (Joined timing
-below).
+The layouts below were made on the RTL of commit ``ce6e285`` and the settings
+of commit ``65a58cc``, by ``make pnr-unit`` for each unit and ``make
+pnr-join`` for each build, several units at a time on a shared eight-core
+machine. No single ``make pnr`` run of that tree was made. The rest piece of
+``brk_stft`` was laid out again in both builds at 25 % with ``PNR_REDO``, its
+other piece being kept. Slack is in ps. DRC is the router's count of
+violations left. Every layout routes every net with no violation, meets setup
+and hold at both corners against its port budgets, and is proved equal to its
+RTL. Most of the cells that layout adds are hold buffers. ``make pnr-report``
+fails, because the joined timing misses setup at the slow corner (Joined
+timing below).
 
 Small build
 ~~~~~~~~~~~
@@ -293,158 +298,158 @@ under 40,000 cells after synthesis and needs no split of its own.
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 18,763
+     - 18,844
      - 2
-     - 3,582
-     - 56.0
-     - +51.9
-     - +102.6
-     - +467.7
-     - +17.4
+     - 3,588
+     - 54.9
+     - +300.8
+     - +102.2
+     - +593.0
+     - +26.6
      - 0
      - 0
      - proved
    * - ``brk_rfft: brk_rfft_rest``
-     - 3,155
+     - 3,264
      - 4
-     - 1,470
-     - 22.2
-     - +182.6
-     - +63.3
-     - +769.8
-     - +27.9
+     - 1,482
+     - 22.4
+     - +219.7
+     - +63.0
+     - +739.1
+     - +27.3
      - 0
      - 0
      - proved
    * - ``brk_rfft: brk_fft_sdf``
-     - 45,089
+     - 45,321
      - 1
      - 6,552
      - 58.9
-     - +162.6
-     - +97.2
-     - +818.7
-     - +27.0
+     - +202.7
+     - +97.6
+     - +932.7
+     - +26.1
      - 0
      - 0
      - proved
    * - ``brk_clutter``
-     - 22,625
+     - 20,522
      - 8
-     - 7,027
-     - 33.2
-     - +207.1
-     - +39.7
-     - +761.3
-     - +22.5
+     - 6,834
+     - 33.4
+     - +439.8
+     - +41.1
+     - +881.0
+     - +22.8
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_rest``
-     - 5,700
+     - 5,757
      - 0
-     - 603
-     - 66.7
-     - +158.4
-     - +58.3
-     - +569.0
-     - +29.8
+     - 609
+     - 67.3
+     - +176.3
+     - +62.3
+     - +732.8
+     - +28.6
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_angle``
-     - 69,213
+     - 69,410
      - 0
-     - 8,749
-     - 64.8
-     - +22.4
-     - +87.0
-     - +663.3
-     - +20.6
+     - 8,768
+     - 65.0
+     - +11.4
+     - +99.3
+     - +662.6
+     - +21.6
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_cfar``
-     - 41,951
+     - 41,620
      - 0
-     - 5,444
-     - 60.1
-     - +91.0
-     - +90.6
-     - +723.3
-     - +25.5
+     - 5,420
+     - 59.8
+     - +79.8
+     - +93.0
+     - +692.7
+     - +23.0
      - 0
      - 0
      - proved
    * - ``brk_bf``
-     - 19,037
+     - 18,499
      - 2
-     - 2,862
-     - 53.7
-     - +365.8
-     - +60.5
-     - +632.1
-     - +23.9
+     - 2,805
+     - 53.3
+     - +328.0
+     - +62.3
+     - +646.9
+     - +25.5
      - 0
      - 0
      - proved
    * - ``brk_stft: brk_stft_rest``
-     - 18,806
+     - 18,910
      - 5
-     - 3,683
-     - 37.5
-     - +34.9
-     - +84.4
-     - +666.0
-     - +21.0
+     - 3,709
+     - 31.4
+     - +5.8
+     - +50.5
+     - +652.1
+     - +24.8
      - 0
      - 0
      - proved
    * - ``brk_stft: brk_fft_sdf``
-     - 41,590
+     - 41,632
      - 0
-     - 5,788
+     - 5,794
      - 60.1
-     - +165.3
-     - +100.2
-     - +908.8
-     - +26.2
+     - +203.7
+     - +95.4
+     - +836.4
+     - +25.7
      - 0
      - 0
      - proved
    * - ``brk_feat``
-     - 23,510
+     - 23,056
      - 2
-     - 3,409
-     - 57.5
-     - +296.3
-     - +63.8
-     - +623.8
-     - +26.9
+     - 3,359
+     - 58.5
+     - +242.9
+     - +50.5
+     - +614.9
+     - +25.9
      - 0
      - 0
      - proved
    * - ``brk_event``
-     - 12,300
+     - 12,348
      - 1
-     - 1,775
+     - 1,776
      - 67.9
-     - +378.3
-     - +81.7
-     - +617.5
-     - +21.9
+     - +281.0
+     - +102.7
+     - +570.8
+     - +26.5
      - 0
      - 0
      - proved
    * - ``brk_regs``
-     - 6,648
+     - 6,225
      - 0
-     - 761
-     - 60.6
-     - +443.2
-     - +79.8
-     - +679.3
-     - +28.9
+     - 732
+     - 61.7
+     - +461.3
+     - +68.8
+     - +657.7
+     - +28.7
      - 0
      - 0
      - proved
@@ -468,170 +473,170 @@ Large build
      - Unrouted
      - Equivalence
    * - ``brk_ingest``
-     - 22,714
+     - 22,255
      - 4
-     - 5,414
-     - 54.1
-     - +61.5
-     - +102.4
-     - +470.4
-     - +17.9
+     - 5,399
+     - 53.7
+     - +57.7
+     - +98.8
+     - +566.7
+     - +23.4
      - 0
      - 0
      - proved
    * - ``brk_rfft: brk_rfft_rest``
-     - 3,757
+     - 3,693
      - 8
-     - 2,643
+     - 2,634
      - 21.4
-     - +270.4
-     - +63.1
-     - +769.5
-     - +27.6
+     - +172.4
+     - +62.8
+     - +739.4
+     - +10.9
      - 0
      - 0
      - proved
    * - ``brk_rfft: brk_fft_sdf``
-     - 53,898
+     - 53,792
      - 3
-     - 8,296
-     - 57.4
-     - +125.4
-     - +91.2
-     - +893.9
-     - +23.3
+     - 8,284
+     - 57.3
+     - +128.1
+     - +77.6
+     - +878.1
+     - +24.5
      - 0
      - 0
      - proved
    * - ``brk_clutter``
-     - 24,526
+     - 23,750
      - 26
-     - 15,947
-     - 31.6
-     - +346.7
-     - +47.6
-     - +828.9
-     - +15.4
+     - 15,848
+     - 31.8
+     - +127.7
+     - +51.2
+     - +730.1
+     - +13.8
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_rest``
-     - 13,413
+     - 13,248
      - 0
-     - 1,508
-     - 66.5
-     - +153.7
-     - +58.5
-     - +592.1
-     - +28.6
+     - 1,501
+     - 66.1
+     - +210.6
+     - +60.3
+     - +611.2
+     - +27.5
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_angle_rest``
-     - 55,971
+     - 56,440
      - 0
-     - 6,979
-     - 63.2
-     - +20.8
-     - +86.6
-     - +666.0
-     - +26.9
+     - 7,024
+     - 63.6
+     - +24.0
+     - +90.3
+     - +662.1
+     - +26.7
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_square``
-     - 15,265
+     - 15,233
      - 0
-     - 1,968
-     - 69.3
-     - +329.7
-     - +99.9
-     - +928.2
-     - +27.8
+     - 1,966
+     - 69.2
+     - +322.4
+     - +95.4
+     - +924.9
+     - +27.3
      - 0
      - 0
      - proved
    * - ``brk_track: brk_track_cfar``
-     - 42,218
+     - 42,144
      - 0
-     - 5,494
-     - 60.0
-     - +92.9
-     - +102.5
-     - +711.2
-     - +25.8
+     - 5,451
+     - 60.2
+     - +53.4
+     - +99.8
+     - +695.8
+     - +26.6
      - 0
      - 0
      - proved
    * - ``brk_bf``
-     - 32,390
+     - 31,712
      - 8
-     - 6,077
-     - 52.7
-     - +275.0
-     - +81.8
-     - +737.3
-     - +23.1
+     - 5,989
+     - 52.6
+     - +271.1
+     - +56.6
+     - +578.3
+     - +26.6
      - 0
      - 0
      - proved
    * - ``brk_stft: brk_stft_rest``
-     - 22,018
+     - 21,808
      - 5
-     - 4,052
-     - 39.7
-     - +14.1
-     - +52.6
-     - +659.9
-     - +20.4
+     - 4,016
+     - 32.8
+     - +35.8
+     - +64.6
+     - +664.8
+     - +23.4
      - 0
      - 0
      - proved
    * - ``brk_stft: brk_fft_sdf``
-     - 41,595
+     - 41,760
      - 0
-     - 5,785
-     - 60.1
-     - +196.6
-     - +96.6
-     - +925.7
-     - +26.0
+     - 5,800
+     - 60.2
+     - +199.6
+     - +95.8
+     - +927.4
+     - +25.2
      - 0
      - 0
      - proved
    * - ``brk_feat``
-     - 29,509
+     - 30,638
      - 8
-     - 5,821
-     - 53.8
-     - +267.8
-     - +97.5
-     - +754.7
-     - +23.3
+     - 5,868
+     - 55.6
+     - +222.3
+     - +47.4
+     - +562.6
+     - +22.7
      - 0
      - 0
      - proved
    * - ``brk_event``
-     - 25,007
+     - 24,908
      - 1
-     - 3,292
-     - 64.2
-     - +324.8
-     - +86.9
-     - +592.2
-     - +24.2
+     - 3,282
+     - 64.9
+     - +286.5
+     - +102.8
+     - +583.4
+     - +24.5
      - 0
      - 0
      - proved
    * - ``brk_regs``
-     - 8,106
+     - 7,918
      - 0
-     - 932
-     - 61.2
-     - +451.0
-     - +91.9
-     - +644.4
-     - +29.1
+     - 926
+     - 61.9
+     - +361.8
+     - +107.0
+     - +631.6
+     - +28.4
      - 0
      - 0
      - proved
@@ -653,58 +658,77 @@ The routed units of each build in the tables above were timed together with
      - BC hold
    * - Small
      - All
-     - -850.2
-     - +39.8
-     - +483.2
-     - +17.5
+     - -251.0
+     - +41.2
+     - +566.6
+     - +22.0
    * - Small
      - Crossing a unit boundary
-     - -850.2
-     - +109.3
-     - +483.2
-     - +39.0
+     - -251.0
+     - +67.8
+     - +566.6
+     - +33.4
    * - Small
      - All, pins alone on the nets between layouts
-     - -322.4
+     - -62.9
      -
-     - +605.0
+     - +574.2
      -
    * - Large
      - All
-     - -1,172.6
-     - +47.7
-     - +338.5
-     - +15.4
+     - -398.7
+     - +47.8
+     - +537.9
+     - +13.8
    * - Large
      - Crossing a unit boundary
-     - -1,172.6
-     - +130.2
-     - +338.5
-     - +46.1
+     - -398.7
+     - +130.7
+     - +537.9
+     - +44.2
    * - Large
      - All, pins alone on the nets between layouts
-     - -538.3
+     - -215.4
      -
-     - +592.5
+     - +564.8
      -
 
 Hold is met at both corners and setup at the fast corner, but the joined
 block misses setup at the slow corner in both builds
-(``doc/known_issues.rst``). In both the worst path starts at a hop-event
-register of ``brk_ingest``, which sets ``busy`` of ``brk_track`` in the same
-cycle. From there it runs through ``pipeline_busy`` in the top and the start
-decode of ``brk_regs`` to ``run_start``. It ends in a unit that loads its
-start state from ``run_start`` in the same cycle, which is the parameter FIFO
-of ``brk_clutter`` in the small build and the slot information of ``brk_bf``
-in the large one. The path passes through four layouts, and hold buffers take
-up much of its delay. The small build's path holds 37 of them, 29 in
-``brk_clutter``, with 1,194 ps of the 2,551 ps from the launching clock pin to
-the endpoint. The large build's path holds 33, 24 in ``brk_bf``, with 1,272 ps
-of 2,883 ps. The next endpoints in ``join_paths.rpt`` are the
-``hop_evt_cfg_reg`` bits of ``brk_ingest`` in the small build and further bits
-of the slot information of ``brk_bf`` in the large one. A one-off timing of
-the small build's joined netlist on the layouts of commit ``4d8b10d``, with
-the paths through ``run_start`` and ``pipeline_busy`` taken out, still failed
-on the hop event through the ``brk_track`` rest into ``brk_track_cfar`` and on
-the status bits of ``s_apb_prdata``, so registering the start alone does not
-close the block.
+(``doc/known_issues.rst``). A timing of each joined netlist with the failing
+classes of paths taken out one at a time (one-off, not part of the flow)
+found these paths with negative slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Small
+     - Large
+   * - Hop-power read data of ``brk_clutter``, through its bank mux, the rest
+       of ``brk_track`` (buffers alone) and the threshold compare of
+       ``brk_track_cfar``
+     - -251.0
+     - -398.7
+   * - ``busy`` of ``brk_clutter`` (an OR of its stage flags), ``run_start``
+       of ``brk_regs`` and the table rebuild of ``brk_track``
+     - met
+     - -316.8
+   * - ``rst_n``, with its 400 ps budget at the port of ``brk_rsp``, through
+       the reset buffers of the ``brk_track`` rest into ``brk_track_angle``
+     - met
+     - -188.7
+   * - The same ``busy`` and ``run_start`` into the slot states of
+       ``brk_event``
+     - met
+     - -92.7
+   * - ``brk_track_cfar`` through the ``brk_track`` rest into the hop-power
+       hold of ``brk_clutter``
+     - met
+     - -10.0
+
+In the first path the clock of ``brk_clutter`` arrives 100 ps later than that
+of ``brk_track_cfar``, the rest adds three buffers that its own hold budget
+needs, and ``brk_track_cfar`` spends seven hold buffers and a 15-gate compare
+chain after its input. The other paths run through ``run_start``, whose cycle
+the specification fixes, or through the synchronous reset.

@@ -40,56 +40,60 @@ Results
      - Small build
      - Large build
    * - Cells, macros included
-     - 202,796
-     - 245,394
+     - 206,712
+     - 250,446
    * - Registers
-     - 51,247
-     - 60,283
+     - 51,267
+     - 60,320
    * - Area in um^2, macros included
-     - 40,436
-     - 61,440
+     - 40,913
+     - 62,007
    * - Macros
      - 25 (6 x 256x64 and 4 x 256x34 RAM, 14 x 128x64 and 1 x 64x64
        register files)
      - 63 (14 x 256x64 and 16 x 256x34 RAM, 32 x 128x64 and 1 x 64x64
        register files)
    * - Shortest period by the layout estimate
-     - 1,047 ps
-     - 1,112 ps
+     - 977 ps
+     - 998 ps
    * - Worst setup slack at 1,666 ps
-     - +321 ps
-     - +294 ps
+     - +331 ps
+     - +279 ps
    * - Measured by
      - ``make synth-small``
      - ``make synth-large``
 
-Both builds were synthesized by one ``make synth`` on commit ``0161b08``,
-which took 5 minutes with two threads on a shared eight-core machine. The
-chirp latency is 1,062 cycles in the small build and 2,093 in the large one
-(K_CLUT of 38 and 45), as printed by ``make test-top-small-static`` and ``make
-test-top-large-eight-slots`` within ``.ci/run`` on commit ``253d89d``.
+Both builds were synthesized by ``make synth-small`` and ``make synth-large``
+on commit ``ce6e285``, with the output loads of the constraints, on a shared
+eight-core machine. The chirp latency is 1,062 cycles in the small build and
+2,093 in the large one (K_CLUT of 38 and 45), as printed by ``make
+test-top-small-static`` and ``make test-top-large-eight-slots`` within
+``.ci/run`` on commit ``ce6e285``.
 
 Worst paths
 -----------
 
-The worst paths start at the port budgets of the APB inputs. In the small
-build the worst endpoints are bits of the active set of ``brk_regs``, reached
-from ``s_apb_paddr`` through the write decode of the shadow set, which the
-active set follows while a start is pending. In the large build they are bits
-of the run-start set of ``brk_ingest``, reached from ``s_apb_pstrb`` through
-the stop decode of ``brk_regs`` and ``run_start``, which loads that set.
+The worst paths start at the port budgets of the inputs. In the small build
+the worst endpoints are bits of the active set of ``brk_regs``, reached from
+``s_apb_paddr`` through the write decode of the shadow set, which the active
+set follows while a start is pending. In the large build they are the hold
+register and the age registers of the ingest timeline, reached from
+``adc_tx_index``.
 
 A write of 0 to ``CTRL.ENABLE`` in the start cycle cancels the run start, and
-a start that waits for ``BUSY`` takes effect in the cycle in which
-``pipeline_busy`` falls. Both therefore reach ``run_start`` in one cycle, and
-``run_start`` loads the start state of every unit. The selection of ``CTRL``
-for a write is registered in the setup phase, which keeps the address compare
-off ``run_start``, and the hop events leave ``brk_ingest`` from registers
-(``doc/design.rst``). ``run_start`` is made from registers of ``brk_regs``,
-the APB ports and ``pipeline_busy``. Other signals that
-cross units in the same cycle as their cause are ``busy`` of ``brk_track``
-(from the hop end) and of ``brk_rfft``, and ``cfg_load``, which the ingest
-timeline makes from the ADC ports and registers.
+a start that waits for ``BUSY`` takes effect in the cycle in which the busy
+flags fall, so ``run_start`` stays a combinational output of ``brk_regs``. Its
+decode is registered in the setup phase of the APB transfer, and the busy
+flags leave every unit from registers, so ``run_start`` is one AND-OR of
+registers, ``psel``, ``penable`` and the OR of the busy flags. Each unit loads
+only its APB-visible state from ``run_start`` in the start cycle and clears the
+rest from a registered copy one cycle later (``doc/design.rst``, Timing between
+units). The signals that still cross a unit in the same cycle as their cause
+are ``cfg_load`` (from the strobe ports and registers of ``brk_ingest``),
+``sample_started`` of ``brk_bf`` (one AND-OR with ``swap_ack``), the slot
+states of ``brk_event`` (the renewal mask on the track table, registered by
+the read of ``brk_regs``) and ``run_start`` with the status read of
+``brk_regs``.
 
 The ring read port of ``brk_stft`` is loaded from the next state of its read
 sequencer, so the address reaches the eight ring macros of ``brk_bf`` straight
@@ -128,55 +132,55 @@ figures of the whole build.
      - Registers, large
      - Cells, large
    * - ``brk_regs``
-     - 818
-     - 4,269
-     - 1,013
-     - 5,030
+     - 820
+     - 3,963
+     - 1,015
+     - 4,896
    * - ``brk_ingest``
-     - 2,096
-     - 11,131
-     - 2,431
-     - 12,957
+     - 2,103
+     - 11,831
+     - 2,438
+     - 12,878
    * - ``brk_rfft``
      - 8,512
-     - 30,238
+     - 30,147
      - 9,976
-     - 36,156
+     - 36,200
    * - ``brk_clutter``
-     - 3,043
-     - 14,964
-     - 3,081
-     - 15,537
+     - 3,044
+     - 12,820
+     - 3,082
+     - 13,629
    * - ``brk_track``
-     - 19,713
-     - 68,434
-     - 22,793
-     - 83,276
+     - 19,727
+     - 68,381
+     - 22,815
+     - 83,195
    * - ``brk_bf``
-     - 2,191
-     - 13,742
-     - 3,158
-     - 22,283
+     - 2,193
+     - 13,593
+     - 3,160
+     - 21,862
    * - ``brk_stft``
      - 10,059
-     - 36,750
+     - 36,749
      - 10,279
-     - 37,358
+     - 37,424
    * - ``brk_feat``
-     - 3,260
-     - 15,171
-     - 3,999
-     - 18,489
+     - 3,261
+     - 14,540
+     - 4,000
+     - 17,967
    * - ``brk_event``
-     - 1,810
-     - 5,812
-     - 3,874
-     - 14,110
+     - 1,811
+     - 5,923
+     - 3,875
+     - 13,888
    * - Sum
-     - 51,502
-     - 200,511
-     - 60,604
-     - 245,196
+     - 51,530
+     - 197,947
+     - 60,640
+     - 241,939
 
 Every array of 4,096 bits or more that works as a buffer sits in the macros:
 the chirp, separation, background, channel-vector, hop-power, ring, column and

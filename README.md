@@ -49,38 +49,42 @@ s_apb ──► registers: shadow and active sets, status, counters             
 ## Measured results
 
 The latency, accuracy, coverage, mutant, proof and run-time rows were
-measured by `.ci/run` on commit `253d89d`, and later commits change documents
-only. The synthesis, gate-level, layout and joined-timing rows were measured
-on commit `0161b08`, whose RTL is that of `253d89d` but for one assertion of a
-bound checker. The detection rows were measured by `make
-detect` through the model of commit `4d8b10d`. The model has changed since
-only in its paced replay below the minimum spacing, which `make detect` does
-not use.
+measured by `.ci/run` on commit `ce6e285`, and the synthesis and gate-level
+rows by `make synth-small`, `make synth-large`, `make gls-small` and `make
+gls-large` on the same commit. The layout and joined-timing rows were measured
+on the RTL of `ce6e285` with the layout settings of `65a58cc`
+(`doc/layout.rst`, Results). Later commits change documents and that layout
+setting only. The
+detection rows were measured by `make detect` through the model of commit
+`4d8b10d`. The model has changed since in its paced replay below the minimum
+spacing, in starts that wait for BUSY and in strobes in the start cycle, and
+`make detect` was not run again.
 
 | Figure | Small build | Large build | Target | Make target |
 |---|---|---|---|---|
 | Chirp latency, last sample to last clutter output | 1,062 cycles | 2,093 cycles | 1,500 and 2,600 | `make test-top-small-static`, `make test-top-large-eight-slots` |
 | Decision latency, identical on every hop | 2,432 cycles | 5,120 cycles, eight slots live | 3,200 and 8,000 | same, and `make test-top-large-trk-eight-live` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +321 ps | +294 ps | 0 or more | `make synth-small`, `make synth-large` |
-| Cells, macros included | 202,796 (25 macros) | 245,394 (63 macros) | | same |
-| Registers | 51,247 | 60,283 | | same |
-| Area, macros included | 40,436 um² | 61,440 um² | | same |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, flattened synthesis | +331 ps | +279 ps | 0 or more | `make synth-small`, `make synth-large` |
+| Cells, macros included | 206,712 (25 macros) | 250,446 (63 macros) | | same |
+| Registers | 51,267 | 60,320 | | same |
+| Area, macros included | 40,913 um² | 62,007 um² | | same |
 | Spectrogram bins within 40 dB of the peak against float64 | within 0.25 dB on every column, full or partly filled, of every top-level test that reaches its accuracy step | same | 0.25 dB | `make test` (accuracy step of each top-level test) |
 | Synthesized netlist from unknown values | passes `small_reset`, control outputs known | passes `large_pair_gap`, control outputs known | | `make gls-small`, `make gls-large` |
-| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +22.4 ps, BC hold +17.4 ps | 14 of 14 layouts of 9 units pass, worst WC setup +14.1 ps, BC hold +15.4 ps | every unit | `make pnr`, `make pnr-report` |
-| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -850.2 ps, WC hold +39.8 ps, BC setup +483.2 ps, BC hold +17.5 ps | fails: WC setup -1,172.6 ps, WC hold +47.7 ps, BC setup +338.5 ps, BC hold +15.4 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
-| RTL line and branch coverage | 99.9% and 99.3% | 98.2% and 97.9% | 90% | `make check` (or `make coverage`) |
+| Unit layouts: every net routed, no router violation, setup and hold met at the slow (WC) and fast (BC) corners against the port budgets, routed netlist proved equal to the RTL | 13 of 13 layouts of 9 units pass, worst WC setup +5.8 ps, BC hold +21.6 ps | 14 of 14 layouts of 9 units pass, worst WC setup +24.0 ps, BC hold +10.9 ps | every unit | `make pnr`, `make pnr-report` |
+| Joined timing of the routed units, every path of the block with the wires between units estimated | fails: WC setup -251.0 ps, WC hold +41.2 ps, BC setup +566.6 ps, BC hold +22.0 ps | fails: WC setup -398.7 ps, WC hold +47.8 ps, BC setup +537.9 ps, BC hold +13.8 ps | no negative slack | `make pnr-join BUILD=...`, `make pnr-report` |
+| RTL line and branch coverage | 99.9% and 99.2% | 98.2% and 97.8% | 90% | `make check` (or `make coverage`) |
 | Mutants: 34 one-line RTL faults drawn across the units | 29 killed by their tests, 5 proved equivalent, none waived; the TX1 correction test bug killed (one set for both builds) | same set | at most 2 waived | `make mutants` |
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set | 24 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, same set | 3.3 (4 in 60) | 9.5 (8 in 42) | at most 1 | `make detect` |
-| Time of `.ci/run` on 8 cores | 21.9 minutes, both builds | | half an hour | `.ci/run` |
+| Time of `.ci/run` on 8 cores | 20.9 minutes, both builds, beside unit layouts on the same machine | | half an hour | `.ci/run` |
 
 Timing details are in `doc/timing.rst` and the layouts in `doc/layout.rst`.
 Each build is past 40,000 cells, so `make pnr` lays it out unit by unit from
 one `pnr/config.mk` and one `syn/constraints.sdc`, and units past 40,000
 cells in pieces along their own submodules. The figures of each layout cover
-the paths inside it, timed against port budgets of 400 ps, and the joined
+the paths inside it, timed against port budgets of 400 ps and a wire load on
+every output, and the joined
 timing covers every path of the block on the routed units, those across
 units included, with the wires between units estimated and the top not laid
 out.
