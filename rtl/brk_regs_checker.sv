@@ -50,13 +50,20 @@ module brk_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_psel && s_apb_penable |-> s_apb_pready)
   else $error("wait state inserted");
 
-  // The CTRL write is decoded from the setup phase, so the requester must
-  // hold the transfer into the access phase as APB requires
+  // Setup to access phase
   a_transfer_held :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_apb_psel && !s_apb_penable ##1 s_apb_psel && s_apb_penable |-> $stable(s_apb_paddr) &&
-          $stable(s_apb_pwrite) && $stable(s_apb_pwdata) && $stable(s_apb_pstrb))
-  else $error("APB transfer changed between its setup and access phases");
+          $stable(s_apb_pwrite))
+  else $error("APB address or direction changed between the setup and access phases");
+
+  // The CTRL write is decoded in its setup phase, so a write must also hold
+  // its data and strobes. A read gives pwdata no value and may change it.
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      s_apb_psel && !s_apb_penable && s_apb_pwrite ##1 s_apb_psel && s_apb_penable |-> $stable(s_apb_pwdata) &&
+          $stable(s_apb_pstrb))
+  else $error("APB write data or strobes changed between the setup and access phases");
 
   a_pslverr_phase :
   assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_apb_pslverr |-> s_apb_psel && s_apb_penable)
