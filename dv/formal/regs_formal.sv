@@ -160,15 +160,15 @@ module regs_formal #(
   end
 
   // Drive APB as a requester does: an access phase follows its setup phase,
-  // or is held through a reset, with the same address, direction, data and
-  // strobes
+  // or is held through a reset, with the same address and direction. A write
+  // also keeps its data and strobes, while a read may change them.
   assign fresh = past_setup_reg;
   assign held  = access & ~past_setup_reg;
 
   always @(*) begin
     if (!init_reg && access) begin
       assume ((past_setup_reg || past_reset_sel_reg) && paddr == past_addr_reg && pwrite == past_pwrite_reg &&
-              pwdata == past_pwdata_reg && pstrb == past_pstrb_reg);
+              (!pwrite || pwdata == past_pwdata_reg && pstrb == past_pstrb_reg));
     end
   end
 
