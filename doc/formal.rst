@@ -216,10 +216,10 @@ it.
    * - Proof
      - Assumed
    * - ``regs``
-     - An access phase follows a setup phase with the same address,
-       direction, data and strobes, or is held through a reset with them. The
-       checker of ``brk_regs`` asserts this in simulation
-       (``a_transfer_held``).
+     - An access phase follows a setup phase with the same address and
+       direction, or is held through a reset with them. A write also keeps
+       its data and strobes. The checker of ``brk_regs`` asserts this in
+       simulation (``a_transfer_held`` and ``a_write_held``).
    * - ``stream``
      - A column arrives as the feature pass sends it: the open with bin 0, then
        127 more bins, with any gaps. The RAM returns the word last written at

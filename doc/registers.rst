@@ -60,9 +60,10 @@ To keep that path short, a write of 1 and a write of 0 to ``CTRL.ENABLE``
 in the setup phase and registered. ``run_start`` is then one AND-OR of
 ``CTRL.ENABLE``, ``run``, the registered write of 0, ``s_apb_psel``,
 ``s_apb_penable`` and the OR of ``unit_busy``. This relies on the APB4 rule
-that the requester holds the address, direction, data and strobes from the
-setup phase through the access phase. The checker of ``brk_regs`` asserts that
-rule (``a_transfer_held``), and the proof assumes it.
+that the requester holds the address and direction of every transfer, and the
+data and strobes of a write, from the setup phase through the access phase.
+The checker of ``brk_regs`` asserts the rule (``a_transfer_held`` and
+``a_write_held``), and the proof assumes it.
 
 A ``STATUS`` read returns BUSY as ``pipeline_busy`` stood in its setup cycle.
 RUNNING and START_PENDING are added to the registered read data in the access
