@@ -1573,6 +1573,17 @@ testbench takes ``K_CLUT`` (38 small, 45 large) from the specification.
      - After a stop in the cycle of a hop end and a start written two cycles
        later, a ``STATUS`` read with its access phase in F - 1 returns
        START_PENDING and one in F returns RUNNING
+   * - ``read-data``
+     - Reads whose ``pwdata`` changes between the setup and access phases
+       (``pstrb`` 0 in both), which APB4 allows because a read gives
+       ``pwdata`` no value. Every register is read this way at reset and
+       after random writes, and must return the value of the testbench's
+       table with ``pslverr`` low, while ``CTRL`` reads with ``pwdata`` bit 0
+       set start no run and all-ones data clears no W1C bit. The same reads
+       poll ``STATUS`` through a start that waits for the fall of ``BUSY``
+       and a stop, and a ``STATUS`` read held through a reset must complete
+       with ``pslverr`` high and data 0, before an ``ID`` read whose setup
+       phase is the first cycle after a reset
 
 ``make test-regs-header`` runs ``dv/unit/regs/check_header.py``, which reads
 the tables of ``doc/interface.rst`` (builds, registers, error bits, record and

@@ -1632,6 +1632,235 @@ module tb_regs_spec #(
     for (int round = 2; round < 4; round++) busy_round(2, 0, round);
   endtask
 
+  // ------------------------------------------------------------------
+  // Reads whose PWDATA changes between the setup and access phases
+
+  // APB4 gives PWDATA no value in a read, so a requester may change it
+  // between the phases. PSTRB stays low in both, as APB4 requires of a read.
+  task automatic read_changing(input logic [11:0] address, input logic [31:0] setup_data,
+                               input logic [31:0] access_data, output logic [31:0] value,
+                               output bit error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= address;
+    pwdata  <= setup_data;
+    pstrb   <= 4'd0;
+    pprot   <= 3'($urandom);
+    step();
+    penable <= 1'b1;
+    pwdata  <= access_data;
+    step();
+    last_access = cycle;
+    if (pready !== 1'b1) fail($sformatf("pready %b in the access phase at %03h", pready, address));
+    value = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Read with random PWDATA in the setup phase and its inverse in the access phase
+  task automatic read_flipped(input logic [11:0] address, output logic [31:0] value);
+    logic [31:0] data;
+    bit error;
+    data = $urandom;
+    read_changing(address, data, ~data, value, error);
+    if (error !== 1'b0) fail($sformatf("pslverr on a read of %03h with changing PWDATA", address));
+  endtask
+
+  task automatic expect_changing(input logic [11:0] address, input logic [31:0] setup_data,
+                                 input logic [31:0] access_data, input logic [31:0] want,
+                                 input string what);
+    logic [31:0] value;
+    bit error;
+    read_changing(address, setup_data, access_data, value, error);
+    if (error !== 1'b0 || value !== want)
+      fail($sformatf(
+           "%s: %03h reads %08h with pslverr %b and PWDATA %08h then %08h, expected %08h",
+           what,
+           address,
+           value,
+           error,
+           setup_data,
+           access_data,
+           want
+           ));
+  endtask
+
+  // Every register twice, with PWDATA 0 then 1 and with random data then its inverse
+  task automatic check_all_changing(input string what);
+    logic [31:0] want;
+    logic [31:0] data;
+    foreach (reg_offset[index]) begin
+      want = (reg_access[index] == READ_WRITE) ? expected_rw[reg_offset[index]] : reg_reset[index];
+      data = $urandom;
+      expect_changing(reg_offset[index], 32'h0, 32'h1, want, {what, " ", reg_name[index]});
+      expect_changing(reg_offset[index], data, ~data, want, {what, " ", reg_name[index]});
+    end
+  endtask
+
+  // Poll STATUS with changing reads until RUNNING rises
+  task automatic poll_start_changing(input string what, output bit waited);
+    logic [31:0] value;
+    int polls = 0;
+    waited = 1'b0;
+    do begin
+      read_flipped(STATUS, value);
+      polls++;
+      if (value[START_PENDING] && !value[BUSY])
+        fail($sformatf("%s: STATUS %h, start pending while not busy", what, value));
+      if (value[ANCHORED])
+        fail($sformatf("%s: STATUS %h, anchored before any strobe", what, value));
+      if (value[START_PENDING]) waited = 1'b1;
+    end while (!value[RUNNING] && polls < 5000);
+    if (!value[RUNNING]) $fatal(1, "%s: STATUS.RUNNING never rose", what);
+    if (value[START_PENDING]) fail($sformatf("%s: STATUS %h when the run started", what, value));
+    $display("tb: %s: RUNNING after %0d reads%s", what, polls,
+             waited ? ", START_PENDING seen" : "");
+  endtask
+
+  // A read begun in a reset or before it and held through the release, with
+  // PWDATA changed in every cycle
+  task automatic read_held_changing(input bit setup_in_reset, input logic [11:0] address);
+    logic [31:0] data;
+    string what;
+    what = $sformatf("read of %03h held through a reset with changing PWDATA%s", address,
+                     setup_in_reset ? ", setup phase in reset" : "");
+    data = $urandom;
+    rst_n   <= !setup_in_reset;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= 4'd0;
+    pprot   <= 3'($urandom);
+    step();
+    rst_n   <= 1'b0;
+    penable <= 1'b1;
+    repeat (4) begin
+      data = ~data;
+      pwdata <= data;
+      step();
+    end
+
+    // Release the reset under the held access phase
+    rst_n  <= 1'b1;
+    pwdata <= ~data;
+    step();
+    if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== 32'd0)
+      fail($sformatf("%s: pready %b pslverr %b data %08h, expected an error with data 0", what,
+                     pready, pslverr, prdata));
+    else $display("tb: %s completed with an error", what);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic check_read_data();
+    logic [31:0] value;
+    bit waited;
+    int polls;
+    longint anchor;
+
+    // Read ID with PWDATA 0 in the setup phase and 1 in the access phase
+    $display("tb: ID read with PWDATA 0 then 1");
+    expect_changing(ID, 32'h0, 32'h1, 32'h4252_4B52, "ID with PWDATA 0 then 1");
+
+    // Walk the table at reset and after random writes
+    $display("tb: every register at its reset value read with changing PWDATA");
+    check_all_changing("reset value");
+    $display("tb: random writes to the RW registers but CTRL, then every register read again");
+    foreach (reg_offset[index])
+    if (reg_access[index] == READ_WRITE && reg_offset[index] != CTRL)
+      write_rw(reg_offset[index], $urandom);
+    for (int pass = 0; pass < 2; pass++)
+      check_all_changing($sformatf("after the writes, pass %0d", pass));
+
+    // Check that CTRL reads with ENABLE's data bit set start no run
+    $display("tb: CTRL reads with PWDATA bit 0 set in one phase");
+    expect_changing(CTRL, 32'h1, 32'h0, 32'h0, "CTRL with PWDATA 1 then 0");
+    expect_changing(CTRL, 32'h0, 32'hFFFF_FFFF, 32'h0, "CTRL with PWDATA 0 then all ones");
+    step(20);
+    expect_changing(STATUS, 32'h0, 32'h1, 32'h0, "STATUS after CTRL reads");
+
+    // Return to the reset set for the run
+    foreach (reg_offset[index])
+    if (reg_access[index] == READ_WRITE) write_rw(reg_offset[index], reg_reset[index]);
+    program_timeline();
+
+    // Start an idle block and anchor the run
+    $display("tb: run start with STATUS read under changing PWDATA");
+    write_rw(CTRL, 1, 4'b0001);
+    poll_start_changing("start of an idle block", waited);
+    anchor = cycle + 40;
+    ramp(anchor, 1'b0, 1'b0);
+    read_flipped(STATUS, value);
+    if (!value[RUNNING] || !value[ANCHORED] || value[START_PENDING])
+      fail($sformatf("STATUS %h after the anchoring strobe", value));
+    expect_changing(CTRL, 32'h0, 32'h0, 32'h1, "CTRL while running");
+
+    // Check that reads with all-ones PWDATA clear no W1C bit
+    $display("tb: ERR_STATUS and IRQ_STATUS read with all-ones PWDATA after a stray sample set");
+    wait_until(last_sample(anchor, 0) + 20);
+    adc_valid <= 1'b1;
+    adc_data  <= lanes(1'b0);
+    step();
+    adc_valid <= 1'b0;
+    step(20);
+    expect_changing(ERR_STATUS, 32'h0, 32'hFFFF_FFFF, 32'h1 << ERR_STRAY,
+                    "ERR_STATUS after a stray");
+    expect_changing(ERR_STATUS, 32'hFFFF_FFFF, 32'h0, 32'h1 << ERR_STRAY, "ERR_STATUS read again");
+    expect_changing(ERR_COUNT0 + 4 * ERR_STRAY, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1, "STRAY count");
+    expect_changing(IRQ_STATUS, 32'h0, 32'hF, 32'h1 << IRQ_ERROR, "IRQ_STATUS after a stray");
+    expect_changing(IRQ_STATUS, 32'hF, 32'h0, 32'h1 << IRQ_ERROR, "IRQ_STATUS read again");
+
+    // Stop after the chirp and start again while busy
+    $display("tb: stop and a start that waits for the fall of BUSY");
+    write_rw(CTRL, 0);
+    write_rw(CTRL, 1);
+    read_flipped(STATUS, value);
+    if (value[RUNNING] || !value[BUSY] || !value[START_PENDING])
+      fail($sformatf("STATUS %h right after the stop and the new start", value));
+    poll_start_changing("start while busy", waited);
+    if (!waited) fail("the start never waited");
+    expect_changing(HOP, 32'h0, 32'h1, 0, "HOP after the waiting start");
+    expect_changing(CTRL, 32'h1, 32'h0, 32'h1, "CTRL after the waiting start");
+
+    // Stop and poll until BUSY falls
+    $display("tb: stop with STATUS read under changing PWDATA until BUSY falls");
+    write_rw(CTRL, 0);
+    polls = 0;
+    do begin
+      read_flipped(STATUS, value);
+      polls++;
+      if (value[RUNNING] || value[ANCHORED] || value[START_PENDING])
+        fail($sformatf("STATUS %h after the stop", value));
+    end while (value[BUSY] && polls < 20000);
+    if (value[BUSY]) $fatal(1, "STATUS.BUSY stays high after the stop");
+    expect_changing(HOP, 32'hFFFF_FFFF, 32'h0, 0, "HOP after the stop");
+    expect_changing(ERR_STATUS, 32'h0, 32'hFFF, 32'h1 << ERR_STRAY, "ERR_STATUS after the stop");
+
+    // Hold reads through a reset, each followed at once by a changing read
+    for (int round = 0; round < 2; round++) begin
+      read_held_changing(round, STATUS);
+      reset_expectations();
+      expect_changing(ID, 32'h0, 32'h1, 32'h4252_4B52, "ID right after a held read");
+      expect_changing(ERR_STATUS, 32'h0, 32'hFFF, 0, "ERR_STATUS right after a held read");
+    end
+
+    // Release a two-cycle reset into the setup phase of an ID read
+    $display("tb: ID read with changing PWDATA in the first cycle after a reset");
+    rst_n <= 1'b0;
+    step(2);
+    rst_n <= 1'b1;
+    expect_changing(ID, 32'h0, 32'h1, 32'h4252_4B52, "ID in the first cycle after a reset");
+    check_all_changing("after the last reset");
+
+    // Check that a run still starts from a normal write
+    start_run();
+    stop_and_drain();
+  endtask
+
   // Each part starts from its own reset, so one part's failure leaves the others to run
   initial begin
     string part;
@@ -1663,6 +1892,7 @@ module tb_regs_spec #(
       "anchored": check_anchored();
       "busy": check_busy_after_stop();
       "busy-start": check_start_at_fall();
+      "read-data": check_read_data();
       default: $fatal(1, "unknown part %s", part);
     endcase
     if (errors == 0) $display("PASS tb_regs_spec");

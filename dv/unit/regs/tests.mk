@@ -27,5 +27,5 @@ test-regs-spec-$(1)-$(2):
 endef
 
 REGS_SPEC_PARTS := map status slots sticky meet start cancel stop-before stop-at stop-after reset reset-short \
-                   reset-held w1c irq anchored busy busy-start
+                   reset-held w1c irq anchored busy busy-start read-data
 $(foreach build,small large,$(foreach part,$(REGS_SPEC_PARTS),$(eval $(call REGS_SPEC_TEST,$(part),$(build)))))
