@@ -1682,6 +1682,16 @@ from the hop of the model's last record.
        REANCHOR gap and the next slot takes the strobe
      - As above
 
+Each run of ``dv/unit/regs/tb_apb_rule.sv`` changes one thing between the
+setup and access phases of a single transfer (the data or strobes of a write,
+the address of a read, or the direction), and its target for each build
+(``make test-regs-apb-rule-write-data-small``, with ``write-strobe``,
+``read-address`` or ``direction`` in place of ``write-data``) passes only when
+the simulation fails with that fault's checker message and no other failure in
+the log. The control runs ``make test-regs-apb-rule-legal-small`` and
+``-large`` drive legal transfers only, among them reads whose write data
+changes between the phases, and pass only when no checker fails.
+
 Start cases
 ~~~~~~~~~~~
 
