@@ -153,6 +153,15 @@ that first returns RUNNING. Before it, the testbench resets the block, reads
 access phase in c, and must see ``pready`` high and ``pslverr`` low. Between
 sample sets ``adc_data`` carries random values, or X with ``adc_idle x``.
 
+By default every access drives all four strobes high. With
+``+read_pwdata_change=N`` every read holds ``s_apb_pstrb`` low and drives
+``s_apb_pwdata`` with one value in its setup phase and a different one in its
+access phase, drawn from a generator of its own seeded with N, so the other
+random streams of the testbench do not move. ``make
+test-top-small-enable-read-pwdata`` and ``make
+test-top-large-start-read-out-read-pwdata`` run the cases ``small_enable`` and
+``large_start_read_out`` this way, seeded with ``SEED``.
+
 The sinks are always ready unless the case asks for random backpressure (50%
 ready), a stall until a cycle or stall windows. Outside its stall windows a
 sink is always ready, or ready at random with random backpressure.

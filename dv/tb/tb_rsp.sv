@@ -37,6 +37,7 @@ module tb_rsp #(
   logic        penable = 1'b0;
   logic        pwrite = 1'b0;
   logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
@@ -68,7 +69,7 @@ module tb_rsp #(
       .s_apb_penable(penable),
       .s_apb_pwrite(pwrite),
       .s_apb_pwdata(pwdata),
-      .s_apb_pstrb(4'hF),
+      .s_apb_pstrb(pstrb),
       .s_apb_pprot(3'b000),
       .s_apb_prdata(prdata),
       .s_apb_pready(pready),
@@ -311,6 +312,53 @@ module tb_rsp #(
   endtask
 
   // ------------------------------------------------------------------
+  // Read PWDATA that changes from setup to access (+read_pwdata_change=SEED)
+
+  bit          read_pwdata_change = 1'b0;
+  bit          read_pwdata_pending = 1'b0;
+  logic [31:0] read_pwdata_state = 32'd1;
+  logic [31:0] read_pwdata_access;
+
+  // Strobes are low in reads under the option, as APB4 requires
+  assign pstrb = (read_pwdata_change && !pwrite) ? 4'h0 : 4'hF;
+
+  // Seed the generator. It is kept apart from $urandom so that the option
+  // moves no other random stream, and its state is kept odd because
+  // xorshift never leaves zero.
+  task automatic seed_read_pwdata();
+    int seed;
+    if ($value$plusargs("read_pwdata_change=%d", seed)) begin
+      read_pwdata_change = 1'b1;
+      read_pwdata_state = {seed[30:0], 1'b1};
+      $display("tb: reads drive a new PWDATA in the access phase, seed %0d", seed);
+    end
+  endtask
+
+  // Step the xorshift32 generator
+  function automatic logic [31:0] next_read_pwdata();
+    read_pwdata_state ^= read_pwdata_state << 13;
+    read_pwdata_state ^= read_pwdata_state >> 17;
+    read_pwdata_state ^= read_pwdata_state << 5;
+    return read_pwdata_state;
+  endfunction
+
+  // Drive a read's setup-phase PWDATA and draw its access-phase value. Two
+  // successive xorshift outputs always differ.
+  task automatic drive_read_pwdata_setup();
+    if (!read_pwdata_change) return;
+    pwdata <= next_read_pwdata();
+    read_pwdata_access = next_read_pwdata();
+    read_pwdata_pending = 1'b1;
+  endtask
+
+  // Change PWDATA in the access phase of a read set up with the option
+  task automatic drive_read_pwdata_access();
+    if (!read_pwdata_pending) return;
+    pwdata <= read_pwdata_access;
+    read_pwdata_pending = 1'b0;
+  endtask
+
+  // ------------------------------------------------------------------
   // APB accesses outside the timed run
 
   task automatic apb_access(input logic [11:0] addr, input logic write,
@@ -320,8 +368,10 @@ module tb_rsp #(
     pwdata  <= data;
     psel    <= 1'b1;
     penable <= 1'b0;
+    if (!write) drive_read_pwdata_setup();
     @(posedge clk);
     penable <= 1'b1;
+    drive_read_pwdata_access();
     @(posedge clk);
     if (pready !== 1'b1 || pslverr !== 1'b0) begin
       $display("ERROR: APB %s at %03h: pready %b pslverr %b", write ? "write" : "read",
@@ -396,8 +446,10 @@ module tb_rsp #(
         pwrite  <= 1'b0;
         psel    <= 1'b1;
         penable <= 1'b0;
+        drive_read_pwdata_setup();
       end else if (read_setup[read_next] == cycle - 1) begin
         penable <= 1'b1;
+        drive_read_pwdata_access();
       end
     end
   endtask
@@ -486,9 +538,11 @@ module tb_rsp #(
         pwrite  <= 1'b0;
         psel    <= 1'b1;
         penable <= 1'b0;
+        drive_read_pwdata_setup();
         post_reset_step <= 3'd1;
       end else if (post_reset_step == 3'd1) begin
         penable <= 1'b1;
+        drive_read_pwdata_access();
         post_reset_step <= 3'd2;
       end else if (post_reset_step == 3'd2) begin
         if (pready !== 1'b1 || prdata !== ID_VALUE) begin
@@ -537,6 +591,7 @@ module tb_rsp #(
     pwdata  <= data;
     psel    <= 1'b1;
     penable <= 1'b0;
+    if (!write) drive_read_pwdata_setup();
   endtask
 
   // Step the polling by one cycle. A transfer set up in cycle c is in its
@@ -556,6 +611,7 @@ module tb_rsp #(
     end
     if (cycle == poll_setup + 1) begin
       penable <= 1'b1;
+      drive_read_pwdata_access();
       return;
     end
     if (cycle == poll_setup + 2) begin
@@ -1103,6 +1159,7 @@ module tb_rsp #(
     fields_t     words;
 
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR given");
+    seed_read_pwdata();
     $display("tb: case %s, build %0d TX, %0d samples, %0d slots", case_dir, NUM_TX,
              SAMPLES_PER_RAMP, NUM_SLOTS);
     read_case();
