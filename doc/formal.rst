@@ -218,8 +218,12 @@ it.
    * - ``regs``
      - An access phase follows a setup phase with the same address and
        direction, or is held through a reset with them. A write also keeps
-       its data and strobes. The checker of ``brk_regs`` asserts this in
-       simulation (``a_transfer_held`` and ``a_write_held``).
+       its data and strobes. In simulation the checker of ``brk_regs``
+       asserts the hold from the setup phase to the access phase
+       (``a_transfer_held`` and ``a_write_held``), but not the order of the
+       phases. It checks instead that an access phase with no setup phase
+       completes with ``pslverr`` high and no effect (``a_held_response`` and
+       ``a_held_no_write``).
    * - ``stream``
      - A column arrives as the feature pass sends it: the open with bin 0, then
        127 more bins, with any gaps. The RAM returns the word last written at
