@@ -738,9 +738,9 @@ Faults found at the ports
 
 Runs at the top-level ports found the faults below in the ingest timeline,
 the beamformer's sample queue, the clutter filter's descriptor FIFO and the
-tracker's run condition. Each was fixed
-at its cause in the RTL, and the specification and the model were changed with
-it where the rule itself changed.
+tracker's run condition, and one in the register file's checker. Each was
+fixed at its cause, and the specification and the model were changed with it
+where the rule itself changed.
 
 .. list-table::
    :header-rows: 1
@@ -844,6 +844,25 @@ it where the rule itself changed.
        ``test-top-large-trk-last-gap-hold`` (the hold below the minimum
        spacing), ``test-track_small``, ``test-track_large``,
        ``test-ingest_small``, ``test-ingest_large``
+   * - P-2
+     - Either build, checkers bound. After a reset, a read of ``ID`` drives
+       ``pwdata`` 0 in its setup phase and 1 in its access phase, with
+       ``pstrb`` 0 in both. The read returned the ID value without
+       ``pslverr``, but ``a_transfer_held`` failed, because it required the
+       data and strobes of every transfer to hold, reads included. APB4
+       gives ``pwdata`` no value in a read, so every top-level run with such
+       a requester failed at its first register read. The register-file
+       proof assumed the same wider rule.
+     - Minor
+     - ``a_transfer_held`` checks the address and direction of every
+       transfer, and ``a_write_held`` the data and strobes of a write only.
+       The proof assumes the data and strobes of writes only. No RTL logic
+       changed (``doc/registers.rst``, Run control).
+     - ``test-regs-spec-read-data-small`` and ``-large``,
+       ``test-top-small-enable-read-pwdata``,
+       ``test-top-large-start-read-out-read-pwdata``, the
+       ``test-regs-apb-rule-*`` runs (the narrower rule still fails each
+       faulty transfer), ``formal-regs``
 
 Timing across unit boundaries
 -----------------------------

@@ -327,6 +327,14 @@ other kind is not excused.
        about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its
        coverage run and the equivalence proof of mutant M33 each take 17 to 21
        minutes on any number of cores.
+   * - Strobes of the top-level testbench's reads
+     - Weakness
+     - Unless ``+read_pwdata_change`` is given, the requester of
+       ``dv/tb/tb_rsp.sv`` drives all four strobes high in every transfer,
+       reads included, although APB4 requires ``s_apb_pstrb`` low in a read.
+       The gate-level runs use the same testbench. The register file reads
+       the strobes only in writes, and no checker asserts that they are low
+       in a read, so no test fails on it.
    * - ``test-top-trk-small-cross-breathing``
      - Failing test
      - The crossing of ``top-trk-small-cross`` with the drawn breathing of
