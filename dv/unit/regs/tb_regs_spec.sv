@@ -528,10 +528,12 @@ module tb_regs_spec #(
   // One access held through a reset: setup phase in cycle c (in reset or
   // not), reset in c+1 to c+4 with the access phase held, completion in c+5
   task automatic access_held(input bit setup_in_reset, input bit write,
-                             input logic [11:0] address, input logic [31:0] data);
+                             input logic [11:0] address, input logic [31:0] data,
+                             input bit change_data = 1'b0);
     string what;
-    what = $sformatf("%s %03h held through a reset%s", write ? "write of" : "read of", address,
-                     setup_in_reset ? " from its setup phase" : "");
+    what = $sformatf("%s %03h held through a reset%s%s", write ? "write of" : "read of", address,
+                     setup_in_reset ? " from its setup phase" : "",
+                     change_data ? " with changing PWDATA" : "");
     rst_n   <= !setup_in_reset;
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -543,9 +545,13 @@ module tb_regs_spec #(
     step();
     rst_n   <= 1'b0;
     penable <= 1'b1;
-    step(4);
-    rst_n <= 1'b1;
-    step();
+
+    // Flip the data of a read in every held cycle and at the release
+    for (int held = 0; held < 5; held++) begin
+      if (change_data) pwdata <= ~pwdata;
+      if (held == 4) rst_n <= 1'b1;
+      step();
+    end
     if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== 32'd0)
       fail($sformatf("%s: pready %b pslverr %b data %08h, expected an error with data 0", what,
                      pready, pslverr, prdata));
@@ -1719,43 +1725,6 @@ module tb_regs_spec #(
              waited ? ", START_PENDING seen" : "");
   endtask
 
-  // A read begun in a reset or before it and held through the release, with
-  // PWDATA changed in every cycle
-  task automatic read_held_changing(input bit setup_in_reset, input logic [11:0] address);
-    logic [31:0] data;
-    string what;
-    what = $sformatf("read of %03h held through a reset with changing PWDATA%s", address,
-                     setup_in_reset ? ", setup phase in reset" : "");
-    data = $urandom;
-    rst_n   <= !setup_in_reset;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= address;
-    pwdata  <= data;
-    pstrb   <= 4'd0;
-    pprot   <= 3'($urandom);
-    step();
-    rst_n   <= 1'b0;
-    penable <= 1'b1;
-    repeat (4) begin
-      data = ~data;
-      pwdata <= data;
-      step();
-    end
-
-    // Release the reset under the held access phase
-    rst_n  <= 1'b1;
-    pwdata <= ~data;
-    step();
-    if (pready !== 1'b1 || pslverr !== 1'b1 || prdata !== 32'd0)
-      fail($sformatf("%s: pready %b pslverr %b data %08h, expected an error with data 0", what,
-                     pready, pslverr, prdata));
-    else $display("tb: %s completed with an error", what);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-  endtask
-
   task automatic check_read_data();
     logic [31:0] value;
     bit waited;
@@ -1842,7 +1811,7 @@ module tb_regs_spec #(
 
     // Hold reads through a reset, each followed at once by a changing read
     for (int round = 0; round < 2; round++) begin
-      read_held_changing(round, STATUS);
+      access_held(round, 1'b0, STATUS, $urandom, 1'b1);
       reset_expectations();
       expect_changing(ID, 32'h0, 32'h1, 32'h4252_4B52, "ID right after a held read");
       expect_changing(ERR_STATUS, 32'h0, 32'hFFF, 0, "ERR_STATUS right after a held read");
