@@ -254,8 +254,11 @@ module tb_regs_spec #(
 
   longint last_access = 0;
 
+  // A read may drive other PWDATA in its access phase (change_data), which
+  // APB4 allows because a read gives PWDATA no value
   task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
-                     input logic [3:0] strobe, output logic [31:0] read, output bit error);
+                     input logic [3:0] strobe, output logic [31:0] read, output bit error,
+                     input bit change_data = 1'b0, input logic [31:0] access_data = '0);
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -265,6 +268,7 @@ module tb_regs_spec #(
     pprot   <= 3'($urandom);
     step();
     penable <= 1'b1;
+    if (change_data && !write) pwdata <= access_data;
     step();
     last_access = cycle;
     if (pready !== 1'b1) fail($sformatf("pready %b in the access phase at %03h", pready, address));
@@ -1641,36 +1645,12 @@ module tb_regs_spec #(
   // ------------------------------------------------------------------
   // Reads whose PWDATA changes between the setup and access phases
 
-  // APB4 gives PWDATA no value in a read, so a requester may change it
-  // between the phases. PSTRB stays low in both, as APB4 requires of a read.
-  task automatic read_changing(input logic [11:0] address, input logic [31:0] setup_data,
-                               input logic [31:0] access_data, output logic [31:0] value,
-                               output bit error);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= address;
-    pwdata  <= setup_data;
-    pstrb   <= 4'd0;
-    pprot   <= 3'($urandom);
-    step();
-    penable <= 1'b1;
-    pwdata  <= access_data;
-    step();
-    last_access = cycle;
-    if (pready !== 1'b1) fail($sformatf("pready %b in the access phase at %03h", pready, address));
-    value = prdata;
-    error = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-  endtask
-
   // Read with random PWDATA in the setup phase and its inverse in the access phase
   task automatic read_flipped(input logic [11:0] address, output logic [31:0] value);
     logic [31:0] data;
     bit error;
     data = $urandom;
-    read_changing(address, data, ~data, value, error);
+    apb(1'b0, address, data, 4'd0, value, error, 1'b1, ~data);
     if (error !== 1'b0) fail($sformatf("pslverr on a read of %03h with changing PWDATA", address));
   endtask
 
@@ -1679,7 +1659,7 @@ module tb_regs_spec #(
                                  input string what);
     logic [31:0] value;
     bit error;
-    read_changing(address, setup_data, access_data, value, error);
+    apb(1'b0, address, setup_data, 4'd0, value, error, 1'b1, access_data);
     if (error !== 1'b0 || value !== want)
       fail($sformatf(
            "%s: %03h reads %08h with pslverr %b and PWDATA %08h then %08h, expected %08h",
