@@ -102,7 +102,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on a
-clone of commit ``ce6e285``, whose RTL is that of this release. All 145
+clone of commit ``aa09643``, whose RTL is that of this release. All 147
 coverage runs passed, and the report passed: both builds and their merge meet
 the goal, and every cover point of the test plan and every cover property
 was hit.

@@ -321,7 +321,7 @@ other kind is not excused.
        resistance.
    * - Time of ``.ci/run`` on two cores
      - Weakness
-     - A complete ``.ci/run`` took 21.9 minutes on 8 cores, within the half
+     - A complete ``.ci/run`` took 18.5 minutes on 8 cores, within the half
        hour that CI aims at (``doc/verification.rst``, Continuous
        integration). From the measured CPU times the same run would take
        about 81 minutes on 2 cores, and ``top-detect-small-enables`` with its

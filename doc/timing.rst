@@ -68,7 +68,7 @@ on commit ``ce6e285``, with the output loads of the constraints, on a shared
 eight-core machine. The chirp latency is 1,062 cycles in the small build and
 2,093 in the large one (K_CLUT of 38 and 45), as printed by ``make
 test-top-small-static`` and ``make test-top-large-eight-slots`` within
-``.ci/run`` on commit ``ce6e285``.
+``.ci/run`` on commits ``ce6e285`` and ``aa09643``.
 
 Worst paths
 -----------

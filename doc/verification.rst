@@ -1909,11 +1909,11 @@ times table puts them first. The estimated wall time of ``.ci/run`` on 8
 cores is therefore about 22 minutes. On 2 cores the whole run would take
 about 81 minutes.
 
-A complete ``.ci/run`` in a fresh clone of commit ``ce6e285`` with an empty
-``HOME``, on the 8-core machine and beside unit layouts that ran at the same
-time, took 1,254 s (20.9 minutes) from the start of its make call to its end
-(``== all phases took``). In it 197 of the 198 tests passed and the one listed
-failing test failed as listed, the 34 mutants and the TX1 correction test bug
-were killed or proved equivalent, every proof task passed, and all 145
-coverage runs and the coverage report passed. The 2-core
+A complete ``.ci/run`` in a fresh clone of commit ``aa09643`` with an empty
+``HOME``, alone on the 8-core machine, took 1,107 s (18.5 minutes) from the
+start of its make call to its end (``== all phases took``). In it 211 of the
+212 tests passed and the one listed failing test failed as listed, the 34
+mutants and the TX1 correction test bug were killed or proved equivalent,
+every proof task passed, and all 147 coverage runs and the coverage report
+passed. The 2-core
 figure above is an estimate only.

@@ -49,11 +49,11 @@ s_apb ──► registers: shadow and active sets, status, counters             
 ## Measured results
 
 The latency, accuracy, coverage, mutant, proof and run-time rows were
-measured by `.ci/run` on commit `ce6e285`, and the synthesis and gate-level
+measured by `.ci/run` on commit `aa09643`, and the synthesis and gate-level
 rows by `make synth-small`, `make synth-large`, `make gls-small` and `make
-gls-large` on the same commit. The layout and joined-timing rows were measured
+gls-large` on commit `ce6e285`, whose synthesized RTL is that of `aa09643`. The layout and joined-timing rows were measured
 on the RTL of `ce6e285` with the layout settings of `65a58cc`
-(`doc/layout.rst`, Results). Later commits change documents and that layout
+(`doc/layout.rst`, Results). Later commits change documents, checkers, tests and that layout
 setting only. The
 detection rows were measured by `make detect` through the model of commit
 `4d8b10d`. The model has changed since in its paced replay below the minimum
@@ -77,7 +77,7 @@ spacing, in starts that wait for BUSY and in strobes in the start cycle, and
 | Formal proofs (k-induction, the beamformer bounded at 110 cycles) | 9 proofs, all pass | same proofs on the large build's parameters where a unit differs | | `make formal` |
 | Falls alarmed, evaluation set | 24 of 26 | 17 of 18 | at least 90% | `make detect` |
 | False alarms per 50 non-fall activities, same set | 3.3 (4 in 60) | 9.5 (8 in 42) | at most 1 | `make detect` |
-| Time of `.ci/run` on 8 cores | 20.9 minutes, both builds, beside unit layouts on the same machine | | half an hour | `.ci/run` |
+| Time of `.ci/run` on 8 cores | 18.5 minutes, both builds | | half an hour | `.ci/run` |
 
 Timing details are in `doc/timing.rst` and the layouts in `doc/layout.rst`.
 Each build is past 40,000 cells, so `make pnr` lays it out unit by unit from
