@@ -9,20 +9,21 @@ TOP_SMALL := small_static small_walk small_fall_forward small_fall_side small_si
              small_enable small_reset
 TOP_LARGE := large_eight_slots large_pair_gap
 
-# Run one case end to end: $(1) case name, $(2) build
+# Run one case end to end: $(1) case name, $(2) build, and for a variant of
+# the case $(3) a suffix of its name and folder and $(4) its testbench options
 define TOP_TEST
-TESTS += top-$(subst _,-,$(1))
-.PHONY: test-top-$(subst _,-,$(1))
-test-top-$(subst _,-,$(1)):
-	@echo "== top-$(subst _,-,$(1)): plant"
-	python3 dv/plant/make_case.py dv/tests/cases/$(1).json $(CASE_ROOT)/$(1)
-	@echo "== top-$(subst _,-,$(1)): model"
-	python3 dv/model/run_model.py $(CASE_ROOT)/$(1)
-	@echo "== top-$(subst _,-,$(1)): simulation, seed $(SEED)"
-	$(SIM) -f rtl/brk_$(2).f $(TB_FILES) --top tb_rsp --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_rsp) +case=$(CASE_ROOT)/$(1)
-	@echo "== top-$(subst _,-,$(1)): accuracy"
-	@if [ -s $(CASE_ROOT)/$(1)/exp_columns.txt ]; then python3 dv/model/check_accuracy.py $(CASE_ROOT)/$(1); else echo "no columns expected"; fi
-	@echo "PASS top-$(subst _,-,$(1))"
+TESTS += top-$(subst _,-,$(1)$(3))
+.PHONY: test-top-$(subst _,-,$(1)$(3))
+test-top-$(subst _,-,$(1)$(3)):
+	@echo "== top-$(subst _,-,$(1)$(3)): plant"
+	python3 dv/plant/make_case.py dv/tests/cases/$(1).json $(CASE_ROOT)/$(1)$(3)
+	@echo "== top-$(subst _,-,$(1)$(3)): model"
+	python3 dv/model/run_model.py $(CASE_ROOT)/$(1)$(3)
+	@echo "== top-$(subst _,-,$(1)$(3)): simulation, seed $(SEED)"
+	$(SIM) -f rtl/brk_$(2).f $(TB_FILES) --top tb_rsp --seed $(SEED) $(call SIM_RANDOM_INIT,$(SEED),brk_rsp) +case=$(CASE_ROOT)/$(1)$(3) $(4)
+	@echo "== top-$(subst _,-,$(1)$(3)): accuracy"
+	@if [ -s $(CASE_ROOT)/$(1)$(3)/exp_columns.txt ]; then python3 dv/model/check_accuracy.py $(CASE_ROOT)/$(1)$(3); else echo "no columns expected"; fi
+	@echo "PASS top-$(subst _,-,$(1)$(3))"
 endef
 
 # Start from unknown register values instead of random ones, so that any
